@@ -303,6 +303,135 @@ Frames switched to port 8 leave on ``m_axis`` without FCS, with
 ``m_axis_tready`` without loss, and frames for the host wait in its queues
 meanwhile. Only good frames reach the host.
 
+Frame replication and elimination
+---------------------------------
+
+A frame that hits a stream table entry belongs to that stream (handle 0 to
+255, the entry's index). ``ST_CFG0`` and ``ST_CFG1`` of the entry select the
+IEEE 802.1CB functions applied to it.
+
+Sequence generation (``ST_CFG0.gen``) gives each frame of the stream the
+next value of a 16-bit counter, in the order in which the frames'
+headers are classified. The counter of every stream is 0 after reset and
+wraps. The number is carried to every egress port of the frame in an R-TAG,
+as described under R-TAG editing.
+
+Sequence recovery (``ST_CFG0.rcv``) passes the first copy of each sequence
+number and discards the others, by the vector recovery algorithm of IEEE
+802.1CB with a history length ``H`` of ``ST_CFG1.hist_m1`` plus one (1 to
+32). With ``n`` the frame's sequence number and ``d = n - recov_seq``
+taken modulo 2^16 as a signed number:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - frame
+     - recovery state
+     - counted in
+   * - first frame after reset, commit or recovery reset
+     - passed
+     - ``recov_seq = n``, history holds ``n`` only
+     - passed
+   * - ``d`` from 1 to ``H``
+     - passed
+     - window moves up by ``d``, ``n`` marked
+     - passed, out-of-order when ``d`` is not 1, lost for every unmarked
+       number that leaves the window
+   * - ``d`` from ``1-H`` to 0, ``n`` not marked
+     - passed
+     - ``n`` marked
+     - passed, out-of-order
+   * - ``d`` from ``1-H`` to 0, ``n`` marked
+     - discarded
+     - none
+     - discarded
+   * - any other ``d``
+     - discarded
+     - none
+     - rogue
+   * - no R-TAG
+     - discarded
+     - none
+     - tagless
+
+The decision is made when the frame's header is classified, so a passed
+copy can be cut through. A copy is decided only if it has not ended bad by
+then, and a copy that ended bad or short first is dropped without a
+decision or a count. When a passed copy later ends bad, the decision is
+corrected:
+
+* A duplicate of the same number that arrived while the passed copy was
+  still being received was held. It is forwarded in place of the bad copy
+  and counted as passed. If the passed copy ends good, the held duplicate
+  is discarded and counted. A held duplicate is also discarded when the
+  next frame of its own ingress port is decided before the passed copy
+  ends, and a third copy of one number that overlaps the other two is
+  discarded.
+* Without a held duplicate, ``n`` is unmarked if it is still in the window,
+  so that a later good copy passes. If the bad copy was the first frame
+  after a reset and no other frame of the stream passed since, the stream
+  returns to the state after a reset. Counters are never decremented.
+
+``ST_CFG1.reset_time`` sets the recovery reset timer in ticks of 8,192
+cycles, 0 turning it off. A stream whose last passed frame is at least that
+many ticks old returns to the state after a reset, which is counted in the
+resets counter. The check visits every stream once in 4,096 cycles, so a
+stream resets between ``reset_time`` and ``reset_time`` plus one tick and
+4,096 cycles after its last passed frame. A commit of the entry also
+returns the stream to that state, without a count. After reset the
+recovery state and the counters of every stream are zero.
+
+The history length must exceed the largest skew, in frames, between the
+paths of a stream. A path that lags by ``H`` frames or more finds its
+frames outside the window and counted as rogue.
+
+R-TAG editing applies to copies leaving on line ports. On each egress port
+in ``ST_CFG0.rm_ports`` the R-TAG is removed from the frames of the
+stream. On the other ports a generated stream's frames get an R-TAG with
+their generated number. Frames to port 8 leave as they were received.
+
+Credit-based shaping
+--------------------
+
+Each egress port has 8 class queues and 32 stream queues. A frame of a
+stream table entry with ``ST_CFG0.sq_valid`` set is queued on stream queue
+``ST_CFG0.sq`` of each of its egress ports, in the class of the entry. Every
+other frame goes to the class queue of its class. Stream queues take part
+in strict priority by their class, and in the least-recently-served order
+among the queues of that class, exactly as class queues do. All frames of a
+stream queue leave in order.
+
+Each stream queue has a credit-based shaper, configured through the shaper
+registers. While ``CBS_CTRL.en`` is clear the queue is not shaped and its
+credit stays zero. The credit is a signed 32-bit number in units of
+1/65,536 byte. ``CBS_SLOPE`` is the idle slope in the same units per cycle,
+so a slope ``s`` stands for ``s * 533e6 * 8 / 65536`` bit/s.
+
+A queue is backlogged in a cycle when it holds a frame, or when a frame
+taken from it for transmission has not been sent in full yet. The shaper
+is stalled while the port's link is down or while the queue's frame is
+held by preemption (preempted, and not yet continued). In each cycle:
+
+#. Unless stalled, the credit of a backlogged queue rises by the slope. A
+   queue that is not backlogged has positive credit set to zero, and
+   negative credit rises by the slope, at most to zero.
+#. Each byte sent from the queue's frame takes 65,536 off the credit. The
+   bytes are the frame from destination address to FCS as it leaves (after
+   R-TAG editing and padding), and 20 more for each frame, charged when its
+   last byte leaves, for preamble, SMD and gap. The mCRC and the extra
+   preamble of a continuation are not charged. On port 8 the bytes on
+   ``m_axis`` count, with the same 20 for each frame.
+#. The result is held between ``CBS_LO`` and ``CBS_HI``.
+
+A frame of a shaped queue is taken for transmission only when its credit is
+zero or more and the previous frame of the queue has been sent in full, so
+it has been charged. A frame that ended bad is drained without being sent
+and is not charged. A frame ended early by the link going down or by an
+abort is charged for the bytes sent. The long-run rate of a backlogged
+shaped stream, in bytes charged, is its idle slope, and its bursts are
+bounded by ``CBS_HI``.
+
 Registers
 ---------
 
@@ -337,7 +466,9 @@ Global registers
      - W1C
      - 0
      - [0] link change on any line port, [1] learn failure, [2] verify
-       status change on any line port
+       status change on any line port, [3] transmit underrun on any line
+       port, [4] rogue frame or recovery reset on any stream, [5] copy of a
+       stream frame refused admission on any port
    * - 0x000C
      - ``IRQ_ENABLE``
      - RW
@@ -444,14 +575,16 @@ Stream table access
      - ``ST_CFG0``
      - RW
      - 0
-     - [8:0] egress bitmap, [11:9] class, [12] stream queue valid, [17:13]
-       stream queue, [18] sequence generation, [19] sequence recovery,
-       [28:20] R-TAG removal ports
+     - [8:0] ``bitmap``, egress ports, [11:9] ``class``, [12]
+       ``sq_valid``, [17:13] ``sq``, stream queue, [18] ``gen``, sequence
+       generation, [19] ``rcv``, sequence recovery, [28:20] ``rm_ports``,
+       R-TAG removal ports
    * - 0x0090
      - ``ST_CFG1``
      - RW
      - 0
-     - [4:0] recovery history length minus one
+     - [4:0] ``hist_m1``, recovery history length minus one, [31:16]
+       ``reset_time``, recovery reset time in ticks of 8,192 cycles, 0 off
    * - 0x0094
      - ``ST_CMD``
      - RW
@@ -462,6 +595,128 @@ Stream table access
 A write of ``ST_CMD`` with both bits set runs the commit only. A commit
 replaces the whole entry in one cycle. Frames whose header is
 classified before that cycle use the old entry and later ones the new entry.
+
+Stream recovery counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0A00
+     - ``FRER_INDEX``
+     - RW
+     - 0
+     - [7:0] stream handle
+   * - 0x0A04
+     - ``FRER_CMD``
+     - RW
+     - 0
+     - write: [0] copy the counters of stream ``FRER_INDEX`` into the
+       registers below; read: [31] busy
+   * - 0x0A08
+     - ``FRER_PASSED``
+     - RO
+     - 0
+     - frames passed
+   * - 0x0A0C
+     - ``FRER_DISCARDED``
+     - RO
+     - 0
+     - duplicates discarded
+   * - 0x0A10
+     - ``FRER_OOO``
+     - RO
+     - 0
+     - frames passed out of order
+   * - 0x0A14
+     - ``FRER_ROGUE``
+     - RO
+     - 0
+     - frames discarded as rogue
+   * - 0x0A18
+     - ``FRER_LOST``
+     - RO
+     - 0
+     - sequence numbers that left the window without a frame
+   * - 0x0A1C
+     - ``FRER_TAGLESS``
+     - RO
+     - 0
+     - frames without an R-TAG
+   * - 0x0A20
+     - ``FRER_RESETS``
+     - RO
+     - 0
+     - recovery resets by the timer
+
+The seven counters of each stream are 32 bits and wrap. A copy takes the
+counters as they stand in one cycle while ``busy`` is set, and the
+registers keep those values until the next copy. Events of that cycle and
+later are counted in the stream and seen by the next copy. A write of
+``FRER_CMD`` while ``busy`` is set is ignored.
+
+Shaper registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0C00
+     - ``CBS_INDEX``
+     - RW
+     - 0
+     - [4:0] stream queue, [11:8] egress port
+   * - 0x0C04
+     - ``CBS_SLOPE``
+     - RW
+     - 0
+     - idle slope in 1/65,536 byte per cycle, unsigned
+   * - 0x0C08
+     - ``CBS_HI``
+     - RW
+     - 0
+     - hiCredit in 1/65,536 byte, signed
+   * - 0x0C0C
+     - ``CBS_LO``
+     - RW
+     - 0
+     - loCredit in 1/65,536 byte, signed
+   * - 0x0C10
+     - ``CBS_CTRL``
+     - RW
+     - 0
+     - [0] en
+   * - 0x0C14
+     - ``CBS_CMD``
+     - RW
+     - 0
+     - write: [0] commit the staged ``CBS_SLOPE``, ``CBS_HI``, ``CBS_LO``
+       and ``CBS_CTRL`` to the shaper at ``CBS_INDEX``, [1] read that
+       shaper's parameters into the staging registers and its credit into
+       ``CBS_CREDIT``; read: [31] busy
+   * - 0x0C18
+     - ``CBS_CREDIT``
+     - RO
+     - 0
+     - credit of the shaper last read, signed
+
+The staging registers change only by host writes and by the read command.
+A commit replaces all four parameters of one shaper in one cycle, and the
+credit is held into the new range by the update of the next cycle. A commit
+that clears ``en`` sets the credit to zero. A write of ``CBS_CMD`` with both
+bits set runs the commit only, and a write while ``busy`` is set is
+ignored. ``CBS_HI`` must not be negative and ``CBS_LO`` must not be
+positive.
 
 Port registers
 ~~~~~~~~~~~~~~

@@ -349,4 +349,28 @@
 `define OL_TXE_OFF 117:104
 `define OL_TXE_W 118
 
+// transmit charge report of one channel, ol_tx and the host port to ol_qm
+`define OL_CHG_BUSY 0
+`define OL_CHG_HELD 1
+`define OL_CHG_DONE 2
+`define OL_CHG_BYTES 7:3
+`define OL_CHG_QUEUE 13:8
+`define OL_CHG_W 14
+`define OL_CHG_BYTES_W 5
+// preamble, SFD and the minimum gap, charged once per frame sent
+`define OL_CHG_OVERHEAD 20
+
+// shaper parameters of one stream queue, ol_csr to ol_qm
+`define OL_SHP_SLOPE 31:0
+`define OL_SHP_HI 63:32
+`define OL_SHP_LO 95:64
+`define OL_SHP_EN 96
+`define OL_SHP_W 97
+`define OL_CREDIT_W 32
+`define OL_CREDIT_FRAC 16
+
+// r-tag fields
+`define OL_RTAG_BYTES 6
+`define OL_MIN_DATA 60
+
 `endif
