@@ -57,6 +57,8 @@ module ol_cls_stream (
   reg  [     `OL_SKEY_W-1:0] cmd_key_reg;
   reg  [     `OL_SCFG_W-1:0] cmd_cfg_reg;
   reg  [     `OL_SKEY_W-1:0] rsp_key_reg;
+  reg                        rsp_written_reg;
+  reg  [        STREAMS-1:0] written_reg;
   wire                       cmd_take;
 
   // configuration ram
@@ -135,8 +137,10 @@ module ol_cls_stream (
   always @(posedge clk) begin
     if (rst) begin
       key_valid_reg <= {STREAMS{1'b0}};
+      written_reg   <= {STREAMS{1'b0}};
     end else if (key_write) begin
       key_valid_reg[cmd_index_reg] <= cmd_key_reg[`OL_SKEY_VALID];
+      written_reg[cmd_index_reg]   <= 1'b1;
     end
   end
 
@@ -144,6 +148,7 @@ module ol_cls_stream (
   always @(posedge clk) begin
     if (step_reg[STEP_RAM]) begin
       rsp_key_reg <= {key_valid_reg[cmd_index_reg], key_match[MATCH_W*cmd_index_reg+:MATCH_W]};
+      rsp_written_reg <= written_reg[cmd_index_reg];
     end
   end
 
@@ -171,7 +176,9 @@ module ol_cls_stream (
   assign cfg = ram_rdata;
   assign hold = step_reg[STEP_HOLD];
   assign st_rsp_valid = !rst && step_reg[STEP_RSP] && !cmd_write_reg;
-  assign st_rsp_key = rsp_key_reg;
-  assign st_rsp_cfg = ram_rdata;
+  // neither the keys nor the ram are cleared at reset, so an entry never
+  // committed reads as zero
+  assign st_rsp_key = rsp_written_reg ? rsp_key_reg : {`OL_SKEY_W{1'b0}};
+  assign st_rsp_cfg = rsp_written_reg ? ram_rdata : {`OL_SCFG_W{1'b0}};
 
 endmodule
