@@ -135,6 +135,8 @@ module ol_rx #(
   wire e_mcrc_ok;
   wire [31:0] e_check_bytes;
   wire [`OL_LEN_W-1:0] e_len;
+  wire [`OL_WORD_W-1:0] e_data;
+  wire [`OL_BYTE_CNT_W-1:0] e_count;
   wire pack_lrn_valid;
   wire [`OL_LRN_W-1:0] pack_lrn;
   wire [`OL_RXEV_W-1:0] pack_event;
@@ -333,6 +335,8 @@ module ol_rx #(
       .e_mcrc_ok    (e_mcrc_ok),
       .e_check_bytes(e_check_bytes),
       .e_len        (e_len),
+      .e_data       (e_data),
+      .e_count      (e_count),
       .m_lrn_valid  (pack_lrn_valid),
       .m_lrn        (pack_lrn),
       .rx_event     (pack_event)
@@ -362,6 +366,8 @@ module ol_rx #(
       .e_mcrc_ok    (e_mcrc_ok),
       .e_check_bytes(e_check_bytes),
       .e_len        (e_len),
+      .e_data       (e_data),
+      .e_count      (e_count),
       .close        (f_close),
       .frame_sa     (preempt_sa),
       .frame_vid    (preempt_vid),

@@ -3,39 +3,41 @@
 module ol_rx_join #(
     parameter PORT = 0
 ) (
-    input                   clk,
-    input                   rst,
-    input  [ `OL_LEN_W-1:0] cfg_max_len,
-    input                   mm_rx_en,
-    input                   w_valid,
-    input                   w_end,
-    input                   w_preempt,
-    input                   w_cont,
-    input  [  `OL_DW_W-1:0] w_word,
-    input                   e_valid,
-    input                   e_keep,
-    input                   e_preempt,
-    input                   e_cont,
-    input                   e_check,
-    input                   e_respond,
-    input                   e_cut,
-    input                   e_code,
-    input                   e_mcrc_ok,
-    input  [          31:0] e_check_bytes,
-    input  [ `OL_LEN_W-1:0] e_len,
-    input                   close,
-    input  [ `OL_MAC_W-1:0] frame_sa,
-    input  [ `OL_VID_W-1:0] frame_vid,
-    output                  m_valid,
-    output                  m_free,
-    output [  `OL_DW_W-1:0] m_word,
-    output                  frag_done,
-    output                  frag_final,
-    output                  lrn_valid,
-    output [ `OL_LRN_W-1:0] lrn,
-    output [`OL_RXEV_W-1:0] rx_event,
-    output                  verify_rx,
-    output                  respond_rx
+    input                       clk,
+    input                       rst,
+    input  [     `OL_LEN_W-1:0] cfg_max_len,
+    input                       mm_rx_en,
+    input                       w_valid,
+    input                       w_end,
+    input                       w_preempt,
+    input                       w_cont,
+    input  [      `OL_DW_W-1:0] w_word,
+    input                       e_valid,
+    input                       e_keep,
+    input                       e_preempt,
+    input                       e_cont,
+    input                       e_check,
+    input                       e_respond,
+    input                       e_cut,
+    input                       e_code,
+    input                       e_mcrc_ok,
+    input  [              31:0] e_check_bytes,
+    input  [     `OL_LEN_W-1:0] e_len,
+    input  [    `OL_WORD_W-1:0] e_data,
+    input  [`OL_BYTE_CNT_W-1:0] e_count,
+    input                       close,
+    input  [     `OL_MAC_W-1:0] frame_sa,
+    input  [     `OL_VID_W-1:0] frame_vid,
+    output                      m_valid,
+    output                      m_free,
+    output [      `OL_DW_W-1:0] m_word,
+    output                      frag_done,
+    output                      frag_final,
+    output                      lrn_valid,
+    output [     `OL_LRN_W-1:0] lrn,
+    output [    `OL_RXEV_W-1:0] rx_event,
+    output                      verify_rx,
+    output                      respond_rx
 );
 
   localparam [31:0] CRC_INIT = 32'hFFFFFFFF;
@@ -43,6 +45,7 @@ module ol_rx_join #(
   localparam [`OL_LEN_W-1:0] MIN_FRAME = `OL_MIN_FRAME;
   localparam [`OL_LEN_W-1:0] VERIFY_BYTES = 64;
   localparam [`OL_BYTE_CNT_W-1:0] FULL_COUNT = 4'd8;
+  localparam [`OL_LEN_W-1:0] WORD_BYTES = 8;
   localparam [`OL_PORT_W-1:0] PORT_ID = PORT;
 
   // reassembly of the preemptable context
@@ -63,10 +66,12 @@ module ol_rx_join #(
 
   reg [`OL_LEN_W-1:0] max_len_reg;
   reg [`OL_LEN_W-1:0] limit_reg;
+  reg [`OL_LEN_W-1:0] full_limit_reg;
+  reg limit_small_reg;
   reg trunc_reg;
 
   wire [31:0] crc_word;
-  wire [31:0] crc_tail;
+  wire [31:0] crc_status;
   wire [`OL_RXEV_W:0] final_status;
   wire [`OL_RXEV_W:0] tail_status;
   wire [`OL_RXEV_W-1:0] final_event = final_status[`OL_RXEV_W-1:0];
@@ -75,11 +80,15 @@ module ol_rx_join #(
   wire tail_bad = tail_status[`OL_RXEV_W];
   always @(posedge clk) begin
     if (rst) begin
-      max_len_reg <= `OL_DEF_MAX_FRAME;
-      limit_reg   <= `OL_DEF_MAX_FRAME - FCS_BYTES;
+      max_len_reg     <= `OL_DEF_MAX_FRAME;
+      limit_reg       <= `OL_DEF_MAX_FRAME - FCS_BYTES;
+      full_limit_reg  <= `OL_DEF_MAX_FRAME - FCS_BYTES - WORD_BYTES;
+      limit_small_reg <= 1'b0;
     end else begin
-      max_len_reg <= cfg_max_len;
-      limit_reg   <= (max_len_reg > FCS_BYTES) ? max_len_reg - FCS_BYTES : {`OL_LEN_W{1'b0}};
+      max_len_reg     <= cfg_max_len;
+      limit_reg       <= (max_len_reg > FCS_BYTES) ? max_len_reg - FCS_BYTES : {`OL_LEN_W{1'b0}};
+      full_limit_reg  <= (limit_reg > WORD_BYTES) ? limit_reg - WORD_BYTES : {`OL_LEN_W{1'b0}};
+      limit_small_reg <= limit_reg < WORD_BYTES;
     end
   end
 
@@ -111,13 +120,13 @@ module ol_rx_join #(
   wire p_end = e_valid && e_preempt && !e_check;
   wire p_cont_ok = e_mcrc_ok && !e_code && !e_cut;
   wire p_final = p_end && !p_cont_ok;
-  wire p_word = w_valid && w_preempt;
-  wire p_mid = p_word && !w_end;
-  wire p_last = p_word && w_end;
+  wire p_mid = w_valid && w_preempt && !w_end;
+  wire p_last = w_end && e_preempt;
+  wire p_word = p_mid || p_last;
   wire p_final_word = p_last && p_final;
   // A frame is cut at the last word that stays within the longest frame, and
   // its end word then holds no bytes.
-  wire over = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W) {1'b0}}, FULL_COUNT} > limit_reg;
+  wire over = limit_small_reg || (len_reg > full_limit_reg);
   wire cut_now = trunc_reg || over;
   wire p_two = p_final_word && (total > {1'b0, FULL_COUNT}) && !cut_now;
   wire p_trunc = p_word && cut_now && (p_mid || total >= {1'b0, FULL_COUNT});
@@ -198,14 +207,42 @@ module ol_rx_join #(
       .crc_out(crc_word)
   );
 
-  ol_crc32_64 u_crc_tail (
+  // end status, from the end registers of the packer
+  // It is worked out apart from the word path, so that no middle-word
+  // decision lies ahead of the crc check. A first fragment dropped whole adds
+  // no bytes.
+  reg [`OL_WORD_W-1:0] end_mask;
+
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      end_mask[8*lane+:8] = (lane < e_count) ? 8'hFF : 8'h00;
+    end
+  end
+
+  wire [`OL_WORD_W-1:0] end_joined = ((e_data & end_mask) << (8 * rest_count_reg)) |
+      (rest_reg & rest_mask);
+  wire [`OL_BYTE_CNT_W:0] end_total = {2'b00, rest_count_reg} + {1'b0, e_count};
+  wire end_trunc = e_keep && cut_now && (end_total >= {1'b0, FULL_COUNT});
+  wire end_none = !e_keep || end_trunc;
+
+  // the tail word of a two-word end shares the checker a cycle later
+  wire [`OL_WORD_W-1:0] status_data = tail_valid_reg ? tail_data_reg : end_joined;
+  wire [`OL_BYTE_CNT_W-1:0] status_count = tail_valid_reg ? tail_count_reg :
+      end_total[`OL_BYTE_CNT_W-1:0];
+
+  ol_crc32_64 u_crc_status (
       .crc_in (crc_reg),
-      .data   (tail_data_reg),
-      .count  (tail_count_reg),
-      .crc_out(crc_tail)
+      .data   (status_data),
+      .count  (status_count),
+      .crc_out(crc_status)
   );
 
+  // an end that adds no bytes keeps the running crc and length
+  wire [31:0] crc_end = end_none ? crc_reg : crc_status;
   wire [`OL_LEN_W-1:0] len_word = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W) {1'b0}}, crc_count};
+  wire [`OL_LEN_W-1:0] len_all = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W) {1'b0}},
+      end_total[`OL_BYTE_CNT_W-1:0]};
+  wire [`OL_LEN_W-1:0] len_end = end_none ? len_reg : len_all;
   wire [`OL_LEN_W-1:0] len_tail = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W) {1'b0}}, tail_count_reg};
 
   // end status of a reassembled frame, first applicable cause
@@ -242,15 +279,22 @@ module ol_rx_join #(
   assign final_status = frame_status(
       e_code,
       e_cut,
-      crc_word,
+      crc_end,
       e_check_bytes,
-      len_word,
+      len_end,
       max_len_reg,
-      trunc_reg || p_trunc,
+      trunc_reg || end_trunc,
       multi_reg || e_cont
   );
   assign tail_status = frame_status(
-      tail_code_reg, tail_cut_reg, crc_tail, tail_check_reg, len_tail, max_len_reg, 1'b0, multi_reg
+      tail_code_reg,
+      tail_cut_reg,
+      crc_status,
+      tail_check_reg,
+      len_tail,
+      max_len_reg,
+      1'b0,
+      multi_reg
   );
   // A first fragment that ends before its records are sent leaves no words.
   // A non-final one is an assembly error, a final one is counted like an

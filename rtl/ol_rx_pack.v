@@ -39,6 +39,8 @@ module ol_rx_pack #(
     output                      e_mcrc_ok,
     output [              31:0] e_check_bytes,
     output [     `OL_LEN_W-1:0] e_len,
+    output [    `OL_WORD_W-1:0] e_data,
+    output [`OL_BYTE_CNT_W-1:0] e_count,
     output                      m_lrn_valid,
     output [     `OL_LRN_W-1:0] m_lrn,
     output [    `OL_RXEV_W-1:0] rx_event
@@ -152,8 +154,13 @@ module ol_rx_pack #(
   wire end_two = !trunc_now && (stored > FULL_COUNT);
   wire sof_now = f_first || sof_reg;
 
+  // The middle-word decision takes registers only. Past the first word, an
+  // end word spills into a second one only in an even frame with more than
+  // four bytes and room left past eight.
+  wire rem_wide = !limited || (rem_sat_reg > FULL_COUNT);
+  wire data_wide = !f_odd && (f_bytes > HALF_COUNT);
   wire mid_word = f_valid && !f_first && !trunc_reg && (rem_ge8_reg || !limited) &&
-      (!f_end || end_two);
+      (!f_end || (rem_wide && data_wide));
   wire mid_emit = mid_word && !discard && !f_check;
   wire trunc_start = f_valid && !f_first && !f_end && !trunc_reg && !rem_ge8_reg && limited;
 
@@ -333,6 +340,8 @@ module ol_rx_pack #(
   assign e_mcrc_ok     = pend_crc_reg == MCRC_RESIDUE;
   assign e_check_bytes = pend_check_bytes_reg;
   assign e_len         = pend_len_reg;
+  assign e_data        = pend_data_reg;
+  assign e_count       = pend_count_reg;
 
   always @(posedge clk) begin
     if (pend_valid_reg) begin
