@@ -24,7 +24,8 @@ module ol_frer (
     output wire                           s_cnt_ready,
     input  wire [       `OL_STREAM_W-1:0] s_cnt_stream,
     output wire                           m_cnt_valid,
-    output wire [        `OL_FRCNT_W-1:0] m_cnt_data
+    output wire [        `OL_FRCNT_W-1:0] m_cnt_data,
+    output wire [                    1:0] frer_irq_event
 );
 
   localparam integer PORTS = `OL_PORTS;
@@ -272,6 +273,7 @@ module ol_frer (
   reg [1:0] d_kind_reg;
   reg [STREAM_W-1:0] d_stream_reg;
   reg [CTX_W-1:0] d_ctx_reg;
+  reg [CTXS-1:0] d_ctx_pick_reg;
   reg [1:0] d_slot_reg;
   reg d_bad_reg;
   reg d_rcv_reg;
@@ -345,6 +347,8 @@ module ol_frer (
     end
   end
 
+  wire [CTX_W-1:0] sel_ctx = context_of(sel_end ? endq[4:0] : a_ctx);
+
   always @(posedge clk) begin
     if (rst) begin
       d_valid_reg <= 1'b0;
@@ -355,6 +359,9 @@ module ol_frer (
       d_kind_reg <= sel_end ? OP_END : sel_config ? OP_CONFIG : sel_frame ? OP_FRAME : OP_SWEEP;
       d_stream_reg <= sel_stream;
       d_ctx_reg <= sel_end ? endq[4:0] : a_ctx;
+      for (i = 0; i < CTXS; i = i + 1) begin
+        d_ctx_pick_reg[i] <= sel_ctx == i[CTX_W-1:0];
+      end
       d_slot_reg <= endq[6:5];
       d_bad_reg <= endq[15];
       d_rcv_reg <= a_rcv;
@@ -369,12 +376,10 @@ module ol_frer (
   // state RAM with its one bypass
   wire [ROW_W-1:0] ram_row;
   wire [ROW_W-1:0] row_next;
-  reg bypass_valid_reg;
-  reg [STREAM_W-1:0] bypass_stream_reg;
+  reg bypass_hit_reg;
   reg [ROW_W-1:0] bypass_row_reg;
 
-  wire [ROW_W-1:0] d_row = (bypass_valid_reg && bypass_stream_reg == d_stream_reg) ?
-      bypass_row_reg : ram_row;
+  wire [ROW_W-1:0] d_row = bypass_hit_reg ? bypass_row_reg : ram_row;
 
   ol_ram_1r1w #(
       .DEPTH(STREAMS),
@@ -389,14 +394,14 @@ module ol_frer (
       .rdata(ram_row)
   );
 
+  // the bypass match is taken against the stream being selected
   always @(posedge clk) begin
     if (rst) begin
-      bypass_valid_reg <= 1'b0;
+      bypass_hit_reg <= 1'b0;
     end else begin
-      bypass_valid_reg <= d_valid_reg;
+      bypass_hit_reg <= d_valid_reg && d_stream_reg == sel_stream;
     end
     if (d_valid_reg) begin
-      bypass_stream_reg <= d_stream_reg;
       bypass_row_reg <= row_next;
     end
   end
@@ -406,11 +411,14 @@ module ol_frer (
       .rst               (rst),
       .end_valid         (end_valid_reg),
       .end_ctx           (end_reg[`OL_END_CTX]),
+      .end_next_valid    (s_end_valid),
+      .end_next_ctx      (s_end[`OL_END_CTX]),
       .end_bad           (end_reg[`OL_END_BAD]),
       .op_valid          (d_valid_reg),
       .op_kind           (d_kind_reg),
       .op_stream         (d_stream_reg),
       .op_ctx            (d_ctx_reg),
+      .op_ctx_pick       (d_ctx_pick_reg),
       .op_slot           (d_slot_reg),
       .op_bad            (d_bad_reg),
       .op_rcv            (d_rcv_reg),
@@ -421,6 +429,9 @@ module ol_frer (
       .op_cfg            (d_cfg_reg),
       .now               (now_reg),
       .row               (d_row),
+      .ram_row           (ram_row),
+      .bypass_row        (bypass_row_reg),
+      .bypass_hit        (bypass_hit_reg),
       .row_next          (row_next),
       .first_valid       (out_first_valid),
       .first_request     (out_first),
@@ -469,6 +480,22 @@ module ol_frer (
       .m_data      (event_head),
       .level       (event_level)
   );
+
+  // interrupt causes: rogue frame, recovery reset
+  reg [1:0] irq_event_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_event_reg <= 2'b00;
+    end else begin
+      irq_event_reg <= {
+        event_second_valid && event_second[`OL_FREV_RESET],
+        event_second_valid && event_second[`OL_FREV_ROGUE]
+      };
+    end
+  end
+
+  assign frer_irq_event = irq_event_reg;
 
   ol_frer_count u_count (
       .clk          (clk),

@@ -81,6 +81,7 @@ module ol_frer_count (
   reg second_event_reg;
   reg [STREAM_W-1:0] second_stream_reg;
   reg [CNT_W-1:0] second_add_reg;
+  reg same_stream_reg;
   reg [CNT_W-1:0] first_sum_reg;
   reg [CNT_W-1:0] second_sum_reg;
   reg host_valid_reg;
@@ -111,16 +112,14 @@ module ol_frer_count (
     if (read_second) begin
       second_stream_reg <= s_event[`OL_FREV_STREAM];
       second_add_reg <= event_add;
+      same_stream_reg <= first_event_reg && first_stream_reg == s_event[`OL_FREV_STREAM];
     end
     if (phase_reg == PHASE_READ_SECOND) begin
       first_sum_reg <= add_counts(read_data, first_add_reg);
       host_data_reg <= read_data;
     end
     if (phase_reg == PHASE_WRITE_FIRST) begin
-      second_sum_reg <= add_counts(
-          (first_event_reg && first_stream_reg == second_stream_reg) ? first_sum_reg : read_data,
-          second_add_reg
-      );
+      second_sum_reg <= add_counts(same_stream_reg ? first_sum_reg : read_data, second_add_reg);
     end
   end
 

@@ -5,11 +5,14 @@ module ol_frer_decide (
     input  wire                    rst,
     input  wire                    end_valid,
     input  wire [   `OL_CTX_W-1:0] end_ctx,
+    input  wire                    end_next_valid,
+    input  wire [   `OL_CTX_W-1:0] end_next_ctx,
     input  wire                    end_bad,
     input  wire                    op_valid,
     input  wire [             1:0] op_kind,
     input  wire [`OL_STREAM_W-1:0] op_stream,
     input  wire [   `OL_CTX_W-1:0] op_ctx,
+    input  wire [    `OL_CTXS-1:0] op_ctx_pick,
     input  wire [             1:0] op_slot,
     input  wire                    op_bad,
     input  wire                    op_rcv,
@@ -20,6 +23,9 @@ module ol_frer_decide (
     input  wire [            21:0] op_cfg,
     input  wire [   `OL_SEQ_W-1:0] now,
     input  wire [  `OL_FRST_W-1:0] row,
+    input  wire [  `OL_FRST_W-1:0] ram_row,
+    input  wire [  `OL_FRST_W-1:0] bypass_row,
+    input  wire                    bypass_hit,
     output wire [  `OL_FRST_W-1:0] row_next,
     output wire                    first_valid,
     output wire [   `OL_FWD_W-1:0] first_request,
@@ -78,6 +84,13 @@ module ol_frer_decide (
   reg [2:0] decide_pos_reg[0:CTXS-1];
   reg [2:0] end_pos_reg[0:CTXS-1];
 
+  // records of the next operation, picked in the select cycle
+  reg [2:0] next_pos_reg;
+  reg [RECORDS-1:0] frame_pick_reg;
+  reg [RECORDS-1:0] end_pick_reg;
+  reg [2:0] arrive_pos_reg;
+  reg [RECORDS-1:0] arrive_pick_reg;
+
   // held frames, one per context
   reg park_valid[0:CTXS-1];
   reg park_decided[0:CTXS-1];
@@ -97,6 +110,20 @@ module ol_frer_decide (
     end
   endfunction
 
+  function [RECORDS-1:0] pick_of;
+    input [CTX_W-1:0] ctx;
+    input [1:0] slot;
+    reg [INDEX_W-1:0] index;
+    integer record;
+    begin
+      index   = ctx[4] ? index_of(HOST_CTX, slot) : index_of({1'b0, ctx[3:0]}, slot);
+      pick_of = {RECORDS{1'b0}};
+      for (record = 0; record < RECORDS; record = record + 1) begin
+        pick_of[record] = index == record[INDEX_W-1:0];
+      end
+    end
+  endfunction
+
   // Every read of a per-context array picks the host entry on bit 4 of the
   // context and indexes the line ports with the bits below, so that no read
   // can pass the end of an array.
@@ -108,34 +135,54 @@ module ol_frer_decide (
   wire config_op = op_valid && op_kind == OP_CONFIG;
 
   // the frame's own record
-  wire [2:0] frame_pos = op_ctx[4] ? decide_pos_reg[HOST_CTX] : decide_pos_reg[{1'b0, op_ctx[3:0]}];
+  wire [2:0] frame_pos = next_pos_reg;
   wire [1:0] frame_slot = frame_pos[1:0];
   wire [INDEX_W-1:0] frame_index = index_of(op_ctx, frame_slot);
-  wire frame_used = frame_index[6] ? rec_used[{HOST_CTX, frame_index[1:0]}] :
-      rec_used[{1'b0, frame_index[5:0]}];
-  wire frame_decided = frame_index[6] ? rec_decided[{HOST_CTX, frame_index[1:0]}] :
-      rec_decided[{1'b0, frame_index[5:0]}];
-  wire frame_bad = frame_index[6] ? rec_bad[{HOST_CTX, frame_index[1:0]}] :
-      rec_bad[{1'b0, frame_index[5:0]}];
+
+  // Both records are read through the one-hot picks, so the context and
+  // slot decode stays in the select cycle.
+  integer pick;
+  reg frame_used;
+  reg frame_decided;
+  reg frame_bad;
+  reg [1:0] end_kind;
+  reg end_dup;
+  reg [CTX_W-1:0] end_dup_ctx;
+  reg [SEQ_W-1:0] end_seq;
+  reg end_any;
+  reg [GEN_W-1:0] end_generation;
+  reg [SEQ_W-1:0] end_passes;
+
+  always @(*) begin
+    frame_used     = 1'b0;
+    frame_decided  = 1'b0;
+    frame_bad      = 1'b0;
+    end_kind       = 2'd0;
+    end_dup        = 1'b0;
+    end_dup_ctx    = {CTX_W{1'b0}};
+    end_seq        = {SEQ_W{1'b0}};
+    end_any        = 1'b0;
+    end_generation = {GEN_W{1'b0}};
+    end_passes     = {SEQ_W{1'b0}};
+    for (pick = 0; pick < RECORDS; pick = pick + 1) begin
+      frame_used     = frame_used | (frame_pick_reg[pick] & rec_used[pick]);
+      frame_decided  = frame_decided | (frame_pick_reg[pick] & rec_decided[pick]);
+      frame_bad      = frame_bad | (frame_pick_reg[pick] & rec_bad[pick]);
+      end_kind       = end_kind | ({2{end_pick_reg[pick]}} & rec_kind[pick]);
+      end_dup        = end_dup | (end_pick_reg[pick] & rec_dup[pick]);
+      end_dup_ctx    = end_dup_ctx | ({CTX_W{end_pick_reg[pick]}} & rec_dup_ctx[pick]);
+      end_seq        = end_seq | ({SEQ_W{end_pick_reg[pick]}} & rec_seq[pick]);
+      end_any        = end_any | (end_pick_reg[pick] & rec_any[pick]);
+      end_generation = end_generation | ({GEN_W{end_pick_reg[pick]}} & rec_gen[pick]);
+      end_passes     = end_passes | ({SEQ_W{end_pick_reg[pick]}} & rec_passes[pick]);
+    end
+  end
+
   wire ended_first = frame_used && !frame_decided;
   wire bad_first = ended_first && frame_bad;
 
   // the end operation's record
   wire [INDEX_W-1:0] end_index = index_of(op_ctx, op_slot);
-  wire [1:0] end_kind = end_index[6] ? rec_kind[{HOST_CTX, end_index[1:0]}] :
-      rec_kind[{1'b0, end_index[5:0]}];
-  wire end_dup = end_index[6] ? rec_dup[{HOST_CTX, end_index[1:0]}] :
-      rec_dup[{1'b0, end_index[5:0]}];
-  wire [CTX_W-1:0] end_dup_ctx = end_index[6] ? rec_dup_ctx[{HOST_CTX, end_index[1:0]}] :
-      rec_dup_ctx[{1'b0, end_index[5:0]}];
-  wire [SEQ_W-1:0] end_seq = end_index[6] ? rec_seq[{HOST_CTX, end_index[1:0]}] :
-      rec_seq[{1'b0, end_index[5:0]}];
-  wire end_any = end_index[6] ? rec_any[{HOST_CTX, end_index[1:0]}] :
-      rec_any[{1'b0, end_index[5:0]}];
-  wire [GEN_W-1:0] end_generation = end_index[6] ? rec_gen[{HOST_CTX, end_index[1:0]}] :
-      rec_gen[{1'b0, end_index[5:0]}];
-  wire [SEQ_W-1:0] end_passes = end_index[6] ? rec_passes[{HOST_CTX, end_index[1:0]}] :
-      rec_passes[{1'b0, end_index[5:0]}];
 
   // recovery arithmetic
   wire vec_pass;
@@ -149,25 +196,66 @@ module ol_frer_decide (
   wire vec_expired;
   wire [ROW_W-1:0] reset_row;
 
-  ol_frer_vector u_vector (
-      .row            (row),
+  // The recovery arithmetic runs on the RAM row and on the bypassed row at
+  // once, and the bypass picks between the results, so that the wide row
+  // select is not ahead of the arithmetic.
+  localparam integer VEC_W = 5 + 32 + 1 + 3 * ROW_W;
+
+  wire [VEC_W-1:0] vec_from_ram;
+  wire [VEC_W-1:0] vec_from_bypass;
+
+  ol_frer_vector u_vector_ram (
+      .row            (ram_row),
       .seq            (op_seq),
       .now            (now),
       .back_seq       (end_seq),
       .back_any       (end_any),
       .back_generation(end_generation),
       .back_passes    (end_passes),
-      .pass           (vec_pass),
-      .pass_any       (vec_pass_any),
-      .duplicate      (vec_duplicate),
-      .rogue          (vec_rogue),
-      .out_of_order   (vec_out_of_order),
-      .lost_mask      (vec_lost),
-      .pass_row       (pass_row),
-      .rollback_row   (rollback_row),
-      .expired        (vec_expired),
-      .reset_row      (reset_row)
+      .pass           (vec_from_ram[0]),
+      .pass_any       (vec_from_ram[1]),
+      .duplicate      (vec_from_ram[2]),
+      .rogue          (vec_from_ram[3]),
+      .out_of_order   (vec_from_ram[4]),
+      .lost_mask      (vec_from_ram[36:5]),
+      .expired        (vec_from_ram[37]),
+      .pass_row       (vec_from_ram[38+:ROW_W]),
+      .rollback_row   (vec_from_ram[38+ROW_W+:ROW_W]),
+      .reset_row      (vec_from_ram[38+2*ROW_W+:ROW_W])
   );
+
+  ol_frer_vector u_vector_bypass (
+      .row            (bypass_row),
+      .seq            (op_seq),
+      .now            (now),
+      .back_seq       (end_seq),
+      .back_any       (end_any),
+      .back_generation(end_generation),
+      .back_passes    (end_passes),
+      .pass           (vec_from_bypass[0]),
+      .pass_any       (vec_from_bypass[1]),
+      .duplicate      (vec_from_bypass[2]),
+      .rogue          (vec_from_bypass[3]),
+      .out_of_order   (vec_from_bypass[4]),
+      .lost_mask      (vec_from_bypass[36:5]),
+      .expired        (vec_from_bypass[37]),
+      .pass_row       (vec_from_bypass[38+:ROW_W]),
+      .rollback_row   (vec_from_bypass[38+ROW_W+:ROW_W]),
+      .reset_row      (vec_from_bypass[38+2*ROW_W+:ROW_W])
+  );
+
+  wire [VEC_W-1:0] vec_out = bypass_hit ? vec_from_bypass : vec_from_ram;
+
+  assign vec_pass         = vec_out[0];
+  assign vec_pass_any     = vec_out[1];
+  assign vec_duplicate    = vec_out[2];
+  assign vec_rogue        = vec_out[3];
+  assign vec_out_of_order = vec_out[4];
+  assign vec_lost         = vec_out[36:5];
+  assign vec_expired      = vec_out[37];
+  assign pass_row         = vec_out[38+:ROW_W];
+  assign rollback_row     = vec_out[38+ROW_W+:ROW_W];
+  assign reset_row        = vec_out[38+2*ROW_W+:ROW_W];
 
   wire recover_frame = frame_op && op_rcv && !op_short && !bad_first;
   wire numbered = recover_frame && op_tagged;
@@ -194,8 +282,38 @@ module ol_frer_decide (
   wire [1:0] frame_kind = hold ? KIND_HELD : frame_pass ? KIND_PASSED : KIND_NONE;
 
   // a held frame of the frame's context goes first
-  wire op_park_valid = op_ctx[4] ? park_valid[HOST_CTX] : park_valid[{1'b0, op_ctx[3:0]}];
-  wire op_park_decided = op_ctx[4] ? park_decided[HOST_CTX] : park_decided[{1'b0, op_ctx[3:0]}];
+  // the operation's own held frame, read through its one-hot context
+  integer held;
+  reg op_park_valid;
+  reg op_park_decided;
+  reg op_park_forward;
+  reg op_park_open;
+  reg [1:0] op_park_slot;
+  reg [INDEX_W-1:0] op_park_link;
+  reg [STREAM_W-1:0] op_park_stream;
+  reg [FWD_W-1:0] op_park_request;
+
+  always @(*) begin
+    op_park_valid   = 1'b0;
+    op_park_decided = 1'b0;
+    op_park_forward = 1'b0;
+    op_park_open    = 1'b0;
+    op_park_slot    = 2'd0;
+    op_park_link    = {INDEX_W{1'b0}};
+    op_park_stream  = {STREAM_W{1'b0}};
+    op_park_request = {FWD_W{1'b0}};
+    for (held = 0; held < CTXS; held = held + 1) begin
+      op_park_valid   = op_park_valid | (op_ctx_pick[held] & park_valid[held]);
+      op_park_decided = op_park_decided | (op_ctx_pick[held] & park_decided[held]);
+      op_park_forward = op_park_forward | (op_ctx_pick[held] & park_forward[held]);
+      op_park_open    = op_park_open | (op_ctx_pick[held] & park_open[held]);
+      op_park_slot    = op_park_slot | ({2{op_ctx_pick[held]}} & park_slot[held]);
+      op_park_link    = op_park_link | ({INDEX_W{op_ctx_pick[held]}} & park_link[held]);
+      op_park_stream  = op_park_stream | ({STREAM_W{op_ctx_pick[held]}} & park_stream[held]);
+      op_park_request = op_park_request | ({FWD_W{op_ctx_pick[held]}} & park_request[held]);
+    end
+  end
+
   wire forced = frame_op && op_park_valid;
   wire forced_drop = forced && !op_park_decided;
 
@@ -213,7 +331,7 @@ module ol_frer_decide (
     release_found = 1'b0;
     release_ctx   = {CTX_W{1'b0}};
     for (i = CTXS - 1; i >= 0; i = i - 1) begin
-      if (park_valid[i] && park_decided[i] && !(frame_op && op_ctx == i[CTX_W-1:0])) begin
+      if (park_valid[i] && park_decided[i] && !(frame_op && op_ctx_pick[i])) begin
         release_found = 1'b1;
         release_ctx   = i[CTX_W-1:0];
       end
@@ -223,9 +341,6 @@ module ol_frer_decide (
   wire release_take = !forced && release_found && release_room;
 
   // pushes into the output queue
-  wire op_park_forward = op_ctx[4] ? park_forward[HOST_CTX] : park_forward[{1'b0, op_ctx[3:0]}];
-  wire [FWD_W-1:0] op_park_request = op_ctx[4] ? park_request[HOST_CTX] :
-      park_request[{1'b0, op_ctx[3:0]}];
   wire release_forward = release_ctx[4] ? park_forward[HOST_CTX] :
       park_forward[{1'b0, release_ctx[3:0]}];
   wire [FWD_W-1:0] release_request = release_ctx[4] ? park_request[HOST_CTX] :
@@ -246,8 +361,6 @@ module ol_frer_decide (
   assign second_request = frame_out;
 
   // counter events
-  wire [STREAM_W-1:0] op_park_stream = op_ctx[4] ? park_stream[HOST_CTX] :
-      park_stream[{1'b0, op_ctx[3:0]}];
   wire [STREAM_W-1:0] dup_park_stream = end_dup_ctx[4] ? park_stream[HOST_CTX] :
       park_stream[{1'b0, end_dup_ctx[3:0]}];
   reg [EV_W-1:0] first_event_reg_next;
@@ -303,17 +416,45 @@ module ol_frer_decide (
       config_op ? config_row : row;
 
   // end records
-  wire [2:0] arrive_pos = end_ctx[4] ? end_pos_reg[HOST_CTX] : end_pos_reg[{1'b0, end_ctx[3:0]}];
+  wire [2:0] arrive_pos = arrive_pos_reg;
   wire [1:0] arrive_slot = arrive_pos[1:0];
   wire [INDEX_W-1:0] arrive_index = index_of(end_ctx, arrive_slot);
-  wire arrive_record_used = arrive_index[6] ? rec_used[{HOST_CTX, arrive_index[1:0]}] :
-      rec_used[{1'b0, arrive_index[5:0]}];
-  wire arrive_record_decided = arrive_index[6] ? rec_decided[{HOST_CTX, arrive_index[1:0]}] :
-      rec_decided[{1'b0, arrive_index[5:0]}];
-  wire [1:0] arrive_record_kind = arrive_index[6] ? rec_kind[{HOST_CTX, arrive_index[1:0]}] :
-      rec_kind[{1'b0, arrive_index[5:0]}];
-  wire [STREAM_W-1:0] arrive_record_stream = arrive_index[6] ?
-      rec_stream[{HOST_CTX, arrive_index[1:0]}] : rec_stream[{1'b0, arrive_index[5:0]}];
+
+  // the end record's position is taken as it is registered
+  wire [2:0] next_arrive_pos = (end_valid && end_ctx == end_next_ctx) ? arrive_pos + 3'd1 :
+      end_next_ctx[4] ? end_pos_reg[HOST_CTX] : end_pos_reg[{1'b0, end_next_ctx[3:0]}];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      arrive_pos_reg  <= 3'd0;
+      arrive_pick_reg <= {RECORDS{1'b0}};
+    end else if (end_next_valid) begin
+      arrive_pos_reg  <= next_arrive_pos;
+      arrive_pick_reg <= pick_of(end_next_ctx, next_arrive_pos[1:0]);
+    end
+  end
+
+  integer arrival;
+  reg arrive_record_used;
+  reg arrive_record_decided;
+  reg [1:0] arrive_record_kind;
+  reg [STREAM_W-1:0] arrive_record_stream;
+
+  always @(*) begin
+    arrive_record_used    = 1'b0;
+    arrive_record_decided = 1'b0;
+    arrive_record_kind    = 2'd0;
+    arrive_record_stream  = {STREAM_W{1'b0}};
+    for (arrival = 0; arrival < RECORDS; arrival = arrival + 1) begin
+      arrive_record_used = arrive_record_used | (arrive_pick_reg[arrival] & rec_used[arrival]);
+      arrive_record_decided = arrive_record_decided |
+          (arrive_pick_reg[arrival] & rec_decided[arrival]);
+      arrive_record_kind = arrive_record_kind | ({2{arrive_pick_reg[arrival]}} & rec_kind[arrival]);
+      arrive_record_stream = arrive_record_stream |
+          ({STREAM_W{arrive_pick_reg[arrival]}} & rec_stream[arrival]);
+    end
+  end
+
   wire arrive_now = end_valid && frame_op && op_ctx == end_ctx && frame_slot == arrive_slot;
   wire arrive_decided = end_valid && !arrive_now && arrive_record_used && arrive_record_decided;
   wire arrive_first = end_valid && !arrive_now && !arrive_record_used;
@@ -354,11 +495,21 @@ module ol_frer_decide (
 
   assign frame_room = !room_used || (!room_decided && room_lap == room_pos[2]);
 
+  // The frame in the join stage and the head of the end queue are the only
+  // candidates for the next frame or end operation.
+  always @(posedge clk) begin
+    if (rst) begin
+      next_pos_reg   <= 3'd0;
+      frame_pick_reg <= {RECORDS{1'b0}};
+      end_pick_reg   <= {RECORDS{1'b0}};
+    end else begin
+      next_pos_reg   <= room_pos;
+      frame_pick_reg <= pick_of(frame_ctx, room_pos[1:0]);
+      end_pick_reg   <= pick_of(endq[4:0], endq[6:5]);
+    end
+  end
+
   // record updates
-  wire [1:0] op_park_slot = op_ctx[4] ? park_slot[HOST_CTX] : park_slot[{1'b0, op_ctx[3:0]}];
-  wire [INDEX_W-1:0] op_park_link = op_ctx[4] ? park_link[HOST_CTX] :
-      park_link[{1'b0, op_ctx[3:0]}];
-  wire op_park_open = op_ctx[4] ? park_open[HOST_CTX] : park_open[{1'b0, op_ctx[3:0]}];
   wire [1:0] dup_park_slot = end_dup_ctx[4] ? park_slot[HOST_CTX] :
       park_slot[{1'b0, end_dup_ctx[3:0]}];
   wire dup_park_open = end_dup_ctx[4] ? park_open[HOST_CTX] : park_open[{1'b0, end_dup_ctx[3:0]}];

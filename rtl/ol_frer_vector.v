@@ -116,7 +116,7 @@ module ol_frer_vector (
   wire [SEQ_W-1:0] idle_ticks = now - last_pass;
 
   assign expired = row_rcv && !take_any && reset_ticks != {SEQ_W{1'b0}} &&
-      idle_ticks >= reset_ticks;
+      idle_ticks > reset_ticks;
 
   assign reset_row = {
     passes, generation + 1'b1, last_pass, 32'd0, recov_seq, 1'b1, reset_ticks, hist_m1, row_rcv
