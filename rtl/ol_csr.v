@@ -51,6 +51,7 @@ module ol_csr (
     input  [                2*`OL_DW_W-1:0] s_rd,
     input  [              2*`OL_DESC_W-1:0] s_rd_desc,
     output [                           1:0] s_rd_ready,
+    output [               2*`OL_CHG_W-1:0] tx_charge,
     input  [            `OL_LINE_PORTS-1:0] link_up,
     input  [            `OL_CELL_CNT_W-1:0] free_cells,
     input  [ `OL_LINE_PORTS*`OL_RXEV_W-1:0] rx_event,
@@ -59,6 +60,8 @@ module ol_csr (
     output [`OL_LINE_PORTS*`OL_MMCFG_W-1:0] cfg_mm,
     output [`OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask,
     input  [                 `OL_PORTS-1:0] adm_drop_event,
+    input  [                 `OL_PORTS-1:0] adm_prot_event,
+    input  [                           1:0] frer_irq_event,
     input  [               `OL_LFAIL_W-1:0] learn_fail_count,
     output [                 `OL_PORTS-1:0] cfg_rx_en,
     output [                 `OL_PORTS-1:0] cfg_tx_en,
@@ -93,7 +96,20 @@ module ol_csr (
     input                                   fdb_rsp_valid,
     input  [             `OL_FDB_RES_W-1:0] fdb_rsp_result,
     input  [                `OL_PORT_W-1:0] fdb_rsp_port,
-    input                                   fdb_rsp_static
+    input                                   fdb_rsp_static,
+    output                                  m_cnt_valid,
+    input                                   m_cnt_ready,
+    output [              `OL_STREAM_W-1:0] m_cnt_stream,
+    input                                   s_cnt_valid,
+    input  [               `OL_FRCNT_W-1:0] s_cnt_data,
+    output                                  shp_cmd_valid,
+    output                                  shp_cmd_write,
+    output [                `OL_PORT_W-1:0] shp_cmd_port,
+    output [                  `OL_SQ_W-1:0] shp_cmd_sq,
+    output [                 `OL_SHP_W-1:0] shp_cmd_cfg,
+    input                                   shp_rsp_valid,
+    input  [                 `OL_SHP_W-1:0] shp_rsp_cfg,
+    input  [              `OL_CREDIT_W-1:0] shp_rsp_credit
 );
 
   localparam PORTS = `OL_PORTS;
@@ -124,15 +140,30 @@ module ol_csr (
     adm_drop_event[HOST], host_tx_event, host_rx_event[`OL_RXEV_DROP:0]
   };
 
+  // register pages served outside ol_csr_regs
+  wire [           3:0] page_wr_offset;
+  wire [          31:0] page_wr_data;
+  wire [          31:0] page_wr_mask;
+  wire [           3:0] page_rd_offset;
+  wire                  page_rd_sample;
+
+  // interrupt causes from the line ports and the stream units
+  wire [LINE_PORTS-1:0] underrun_event;
+
+  generate
+    for (p = 0; p < LINE_PORTS; p = p + 1) begin : g_underrun
+      assign underrun_event[p] = tx_event[`OL_TXEV_W*p+`OL_TXEV_UNDERRUN];
+    end
+  endgenerate
+
+  wire        underrun_cause = |underrun_event;
+  wire        frer_cause = |frer_irq_event;
+  wire        protected_drop_cause = |adm_prot_event;
+
   // mac merge registers and counters of the line ports
   wire        mm_wr_en;
   wire [ 2:0] mm_wr_port;
-  wire [ 3:0] mm_wr_offset;
-  wire [31:0] mm_wr_data;
-  wire [31:0] mm_wr_mask;
   wire [ 2:0] mm_rd_port;
-  wire [ 3:0] mm_rd_offset;
-  wire        mm_rd_sample;
   wire [31:0] mm_rd_data;
   wire        verify_change;
 
@@ -141,12 +172,12 @@ module ol_csr (
       .rst          (rst),
       .wr_en        (mm_wr_en),
       .wr_port      (mm_wr_port),
-      .wr_offset    (mm_wr_offset),
-      .wr_data      (mm_wr_data),
-      .wr_mask      (mm_wr_mask),
+      .wr_offset    (page_wr_offset),
+      .wr_data      (page_wr_data),
+      .wr_mask      (page_wr_mask),
       .rd_port      (mm_rd_port),
-      .rd_offset    (mm_rd_offset),
-      .rd_sample    (mm_rd_sample),
+      .rd_offset    (page_rd_offset),
+      .rd_sample    (page_rd_sample),
       .rd_data      (mm_rd_data),
       .rx_event     (rx_event),
       .tx_event     (tx_event),
@@ -156,78 +187,130 @@ module ol_csr (
       .verify_change(verify_change)
   );
 
+  // stream recovery counters
+  wire        frer_wr_en;
+  wire [31:0] frer_rd_data;
+
+  ol_csr_frer u_frer (
+      .clk         (clk),
+      .rst         (rst),
+      .wr_en       (frer_wr_en),
+      .wr_offset   (page_wr_offset),
+      .wr_data     (page_wr_data[`OL_STREAM_W-1:0]),
+      .wr_mask     (page_wr_mask[`OL_STREAM_W-1:0]),
+      .rd_offset   (page_rd_offset),
+      .rd_sample   (page_rd_sample),
+      .rd_data     (frer_rd_data),
+      .m_cnt_valid (m_cnt_valid),
+      .m_cnt_ready (m_cnt_ready),
+      .m_cnt_stream(m_cnt_stream),
+      .s_cnt_valid (s_cnt_valid),
+      .s_cnt_data  (s_cnt_data)
+  );
+
+  // shaper registers
+  wire        cbs_wr_en;
+  wire [31:0] cbs_rd_data;
+
+  ol_csr_cbs u_cbs (
+      .clk           (clk),
+      .rst           (rst),
+      .wr_en         (cbs_wr_en),
+      .wr_offset     (page_wr_offset),
+      .wr_data       (page_wr_data),
+      .wr_mask       (page_wr_mask),
+      .rd_offset     (page_rd_offset),
+      .rd_sample     (page_rd_sample),
+      .rd_data       (cbs_rd_data),
+      .shp_cmd_valid (shp_cmd_valid),
+      .shp_cmd_write (shp_cmd_write),
+      .shp_cmd_port  (shp_cmd_port),
+      .shp_cmd_sq    (shp_cmd_sq),
+      .shp_cmd_cfg   (shp_cmd_cfg),
+      .shp_rsp_valid (shp_rsp_valid),
+      .shp_rsp_cfg   (shp_rsp_cfg),
+      .shp_rsp_credit(shp_rsp_credit)
+  );
+
   ol_csr_regs u_regs (
-      .clk             (clk),
-      .rst             (rst),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .irq             (irq),
-      .ready           (ready),
-      .link_up         (link_up),
-      .free_cells      (free_cells),
-      .learn_fail_count(learn_fail_count),
-      .verify_change   (verify_change),
-      .cnt_rd_port     (cnt_rd_port),
-      .cnt_rd_index    (cnt_rd_index),
-      .cnt_rd_data     (cnt_rd_data),
-      .mm_wr_en        (mm_wr_en),
-      .mm_wr_port      (mm_wr_port),
-      .mm_wr_offset    (mm_wr_offset),
-      .mm_wr_data      (mm_wr_data),
-      .mm_wr_mask      (mm_wr_mask),
-      .mm_rd_port      (mm_rd_port),
-      .mm_rd_offset    (mm_rd_offset),
-      .mm_rd_sample    (mm_rd_sample),
-      .mm_rd_data      (mm_rd_data),
-      .cfg_rx_en       (cfg_rx_en),
-      .cfg_tx_en       (cfg_tx_en),
-      .cfg_ct_en       (cfg_ct_en),
-      .cfg_learn_en    (cfg_learn_en),
-      .cfg_rate        (cfg_rate),
-      .cfg_pvid        (cfg_pvid),
-      .cfg_pcp         (cfg_pcp),
-      .cfg_pcp_map     (cfg_pcp_map),
-      .cfg_flood       (cfg_flood),
-      .cfg_max_len     (cfg_max_len),
-      .cfg_be_limit    (cfg_be_limit),
-      .cfg_age_period  (cfg_age_period),
-      .cfg_cell_reserve(cfg_cell_reserve),
-      .cfg_desc_reserve(cfg_desc_reserve),
-      .st_cmd_valid    (st_cmd_valid),
-      .st_cmd_ready    (st_cmd_ready),
-      .st_cmd_write    (st_cmd_write),
-      .st_cmd_index    (st_cmd_index),
-      .st_cmd_key      (st_cmd_key),
-      .st_cmd_cfg      (st_cmd_cfg),
-      .st_rsp_valid    (st_rsp_valid),
-      .st_rsp_key      (st_rsp_key),
-      .st_rsp_cfg      (st_rsp_cfg),
-      .fdb_cmd_valid   (fdb_cmd_valid),
-      .fdb_cmd_ready   (fdb_cmd_ready),
-      .fdb_cmd_op      (fdb_cmd_op),
-      .fdb_cmd_mac     (fdb_cmd_mac),
-      .fdb_cmd_vid     (fdb_cmd_vid),
-      .fdb_cmd_port    (fdb_cmd_port),
-      .fdb_cmd_static  (fdb_cmd_static),
-      .fdb_rsp_valid   (fdb_rsp_valid),
-      .fdb_rsp_result  (fdb_rsp_result),
-      .fdb_rsp_port    (fdb_rsp_port),
-      .fdb_rsp_static  (fdb_rsp_static)
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .irq                 (irq),
+      .ready               (ready),
+      .link_up             (link_up),
+      .free_cells          (free_cells),
+      .learn_fail_count    (learn_fail_count),
+      .verify_change       (verify_change),
+      .underrun_cause      (underrun_cause),
+      .frer_cause          (frer_cause),
+      .protected_drop_cause(protected_drop_cause),
+      .cnt_rd_port         (cnt_rd_port),
+      .cnt_rd_index        (cnt_rd_index),
+      .cnt_rd_data         (cnt_rd_data),
+      .page_wr_offset      (page_wr_offset),
+      .page_wr_data        (page_wr_data),
+      .page_wr_mask        (page_wr_mask),
+      .page_rd_offset      (page_rd_offset),
+      .page_rd_sample      (page_rd_sample),
+      .mm_wr_en            (mm_wr_en),
+      .mm_wr_port          (mm_wr_port),
+      .mm_rd_port          (mm_rd_port),
+      .mm_rd_data          (mm_rd_data),
+      .frer_wr_en          (frer_wr_en),
+      .frer_rd_data        (frer_rd_data),
+      .cbs_wr_en           (cbs_wr_en),
+      .cbs_rd_data         (cbs_rd_data),
+      .cfg_rx_en           (cfg_rx_en),
+      .cfg_tx_en           (cfg_tx_en),
+      .cfg_ct_en           (cfg_ct_en),
+      .cfg_learn_en        (cfg_learn_en),
+      .cfg_rate            (cfg_rate),
+      .cfg_pvid            (cfg_pvid),
+      .cfg_pcp             (cfg_pcp),
+      .cfg_pcp_map         (cfg_pcp_map),
+      .cfg_flood           (cfg_flood),
+      .cfg_max_len         (cfg_max_len),
+      .cfg_be_limit        (cfg_be_limit),
+      .cfg_age_period      (cfg_age_period),
+      .cfg_cell_reserve    (cfg_cell_reserve),
+      .cfg_desc_reserve    (cfg_desc_reserve),
+      .st_cmd_valid        (st_cmd_valid),
+      .st_cmd_ready        (st_cmd_ready),
+      .st_cmd_write        (st_cmd_write),
+      .st_cmd_index        (st_cmd_index),
+      .st_cmd_key          (st_cmd_key),
+      .st_cmd_cfg          (st_cmd_cfg),
+      .st_rsp_valid        (st_rsp_valid),
+      .st_rsp_key          (st_rsp_key),
+      .st_rsp_cfg          (st_rsp_cfg),
+      .fdb_cmd_valid       (fdb_cmd_valid),
+      .fdb_cmd_ready       (fdb_cmd_ready),
+      .fdb_cmd_op          (fdb_cmd_op),
+      .fdb_cmd_mac         (fdb_cmd_mac),
+      .fdb_cmd_vid         (fdb_cmd_vid),
+      .fdb_cmd_port        (fdb_cmd_port),
+      .fdb_cmd_static      (fdb_cmd_static),
+      .fdb_rsp_valid       (fdb_rsp_valid),
+      .fdb_rsp_result      (fdb_rsp_result),
+      .fdb_rsp_port        (fdb_rsp_port),
+      .fdb_rsp_static      (fdb_rsp_static)
   );
 
   ol_csr_counters #(
@@ -284,7 +367,8 @@ module ol_csr (
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
-      .frame_event  (host_tx_event)
+      .frame_event  (host_tx_event),
+      .tx_charge    (tx_charge)
   );
 
 endmodule

@@ -13,16 +13,22 @@ module ol_csr_host_out (
     output [  `OL_PORT_W-1:0] m_axis_tuser,
     output                    m_axis_tvalid,
     input                     m_axis_tready,
-    output                    frame_event
+    output                    frame_event,
+    output [ 2*`OL_CHG_W-1:0] tx_charge
 );
 
-  localparam OUT_W = 64 + 8 + 1 + `OL_PORT_W;
+  localparam QUEUE_W = `OL_QUEUE_W;
+  localparam CHG_W = `OL_CHG_W;
+  localparam BYTES_W = `OL_CHG_BYTES_W;
+  localparam OUT_W = 64 + 8 + 1 + `OL_PORT_W + QUEUE_W;
+  localparam [BYTES_W-1:0] OVERHEAD = `OL_CHG_OVERHEAD;
 
   wire [          63:0] in_data = s_rd[`OL_DW_DATA];
   wire [           3:0] in_count = s_rd[`OL_DW_CNT];
   wire                  in_start = s_rd[`OL_DW_START];
   wire                  in_end = s_rd[`OL_DW_END];
   wire [`OL_PORT_W-1:0] in_source = s_rd_desc[`OL_DESC_SRC];
+  wire [   QUEUE_W-1:0] in_queue = s_rd_desc[`OL_DESC_QUEUE];
   wire                  in_empty_end = in_end && (in_count == 4'd0);
 
   // one word is held back so that an empty end word can close the word before it
@@ -32,12 +38,15 @@ module ol_csr_host_out (
   reg                   hold_end_reg;
   reg  [`OL_PORT_W-1:0] hold_source_reg;
   reg  [`OL_PORT_W-1:0] source_reg;
+  reg  [   QUEUE_W-1:0] hold_queue_reg;
+  reg  [   QUEUE_W-1:0] queue_reg;
 
   wire                  out_ready;
   wire                  take = s_rd_valid[0] && (!hold_valid_reg || out_ready);
   wire                  push = hold_valid_reg && out_ready && (hold_end_reg || take);
   wire                  push_last = hold_end_reg || (take && in_empty_end);
   wire [`OL_PORT_W-1:0] source = in_start ? in_source : source_reg;
+  wire [   QUEUE_W-1:0] queue = in_start ? in_queue : queue_reg;
   reg  [           7:0] keep;
 
   always @(*) begin
@@ -72,6 +81,8 @@ module ol_csr_host_out (
       hold_end_reg    <= in_end;
       hold_source_reg <= source;
       source_reg      <= source;
+      hold_queue_reg  <= queue;
+      queue_reg       <= queue;
     end
   end
 
@@ -87,7 +98,7 @@ module ol_csr_host_out (
       .rst    (rst),
       .s_valid(push),
       .s_ready(out_ready),
-      .s_data ({hold_source_reg, push_last, keep, hold_data_reg}),
+      .s_data ({hold_queue_reg, hold_source_reg, push_last, keep, hold_data_reg}),
       .m_valid(m_axis_tvalid),
       .m_ready(m_axis_tready),
       .m_data (out_data),
@@ -97,10 +108,69 @@ module ol_csr_host_out (
   assign m_axis_tdata = out_data[63:0];
   assign m_axis_tkeep = out_data[71:64];
   assign m_axis_tlast = out_data[72];
-  assign m_axis_tuser = out_data[OUT_W-1:73];
+  assign m_axis_tuser = out_data[73+:`OL_PORT_W];
   assign frame_event  = m_axis_tvalid && m_axis_tready && m_axis_tlast;
 
+  // charge report of channel 0, one cycle after each beat taken on m_axis
+  wire               beat = m_axis_tvalid && m_axis_tready;
+  wire [QUEUE_W-1:0] out_queue = out_data[OUT_W-1-:QUEUE_W];
+  reg  [BYTES_W-1:0] beat_bytes;
+  reg                open_reg;
+  reg                charge_busy_reg;
+  reg                charge_done_reg;
+  reg  [BYTES_W-1:0] charge_bytes_reg;
+  reg  [QUEUE_W-1:0] charge_queue_reg;
+
+  always @(*) begin
+    case (m_axis_tkeep)
+      8'h01:   beat_bytes = 5'd1;
+      8'h03:   beat_bytes = 5'd2;
+      8'h07:   beat_bytes = 5'd3;
+      8'h0F:   beat_bytes = 5'd4;
+      8'h1F:   beat_bytes = 5'd5;
+      8'h3F:   beat_bytes = 5'd6;
+      8'h7F:   beat_bytes = 5'd7;
+      8'hFF:   beat_bytes = 5'd8;
+      default: beat_bytes = 5'd0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_reg         <= 1'b0;
+      charge_busy_reg  <= 1'b0;
+      charge_done_reg  <= 1'b0;
+      charge_bytes_reg <= {BYTES_W{1'b0}};
+      charge_queue_reg <= {QUEUE_W{1'b0}};
+    end else begin
+      if (beat) begin
+        open_reg <= !m_axis_tlast;
+      end
+      charge_busy_reg <= beat || open_reg;
+      charge_done_reg <= beat && m_axis_tlast;
+      if (beat) begin
+        charge_bytes_reg <= beat_bytes + (m_axis_tlast ? OVERHEAD : {BYTES_W{1'b0}});
+        charge_queue_reg <= out_queue;
+      end else begin
+        charge_bytes_reg <= {BYTES_W{1'b0}};
+      end
+    end
+  end
+
+  reg [CHG_W-1:0] charge;
+
+  always @(*) begin
+    charge = {CHG_W{1'b0}};
+    charge[`OL_CHG_BUSY] = charge_busy_reg;
+    charge[`OL_CHG_DONE] = charge_done_reg;
+    charge[`OL_CHG_BYTES] = charge_bytes_reg;
+    charge[`OL_CHG_QUEUE] = charge_queue_reg;
+  end
+
+  // the host port has one channel and never holds a frame
+  assign tx_charge  = {{CHG_W{1'b0}}, charge};
+
   // the host port has no preemptable channel
-  assign s_rd_ready   = {1'b0, take};
+  assign s_rd_ready = {1'b0, take};
 
 endmodule

@@ -26,18 +26,25 @@ module ol_csr_regs (
     input  [          `OL_CELL_CNT_W-1:0] free_cells,
     input  [             `OL_LFAIL_W-1:0] learn_fail_count,
     input                                 verify_change,
+    input                                 underrun_cause,
+    input                                 frer_cause,
+    input                                 protected_drop_cause,
     output [              `OL_PORT_W-1:0] cnt_rd_port,
     output [                         2:0] cnt_rd_index,
     input  [                        31:0] cnt_rd_data,
+    output [                         3:0] page_wr_offset,
+    output [                        31:0] page_wr_data,
+    output [                        31:0] page_wr_mask,
+    output [                         3:0] page_rd_offset,
+    output                                page_rd_sample,
     output                                mm_wr_en,
     output [                         2:0] mm_wr_port,
-    output [                         3:0] mm_wr_offset,
-    output [                        31:0] mm_wr_data,
-    output [                        31:0] mm_wr_mask,
     output [                         2:0] mm_rd_port,
-    output [                         3:0] mm_rd_offset,
-    output                                mm_rd_sample,
     input  [                        31:0] mm_rd_data,
+    output                                frer_wr_en,
+    input  [                        31:0] frer_rd_data,
+    output                                cbs_wr_en,
+    input  [                        31:0] cbs_rd_data,
     output [               `OL_PORTS-1:0] cfg_rx_en,
     output [               `OL_PORTS-1:0] cfg_tx_en,
     output [               `OL_PORTS-1:0] cfg_ct_en,
@@ -75,7 +82,7 @@ module ol_csr_regs (
 );
 
   localparam PORTS = `OL_PORTS;
-  localparam IRQ_W = 3;
+  localparam IRQ_W = 6;
   localparam [31:0] ID_VALUE = 32'h4F4C0100;
   localparam [1:0] RESP_OKAY = 2'b00;
 
@@ -113,6 +120,10 @@ module ol_csr_regs (
 
   // mac merge pages of the line ports, 0x0800 to 0x09FF
   localparam [6:0] MM_PAGE = 7'h04;
+
+  // stream recovery counters at 0x0A00 and shapers at 0x0C00, 16 words each
+  localparam [9:0] FRER_PAGE = 10'h028;
+  localparam [9:0] CBS_PAGE = 10'h030;
 
   // reset values
   localparam [5:0] CTRL_RESET = 6'h2F;
@@ -193,11 +204,13 @@ module ol_csr_regs (
   wire [3:0] wr_port = wr_page - PORT_PAGE_FIRST;
   wire [3:0] wr_offset = aw_addr_reg[5:2];
 
+  assign page_wr_offset = aw_addr_reg[5:2];
+  assign page_wr_data = w_data_reg;
+  assign page_wr_mask = w_mask;
   assign mm_wr_en = wr_en && (aw_addr_reg[15:9] == MM_PAGE);
   assign mm_wr_port = aw_addr_reg[8:6];
-  assign mm_wr_offset = aw_addr_reg[5:2];
-  assign mm_wr_data = w_data_reg;
-  assign mm_wr_mask = w_mask;
+  assign frer_wr_en = wr_en && (aw_addr_reg[15:6] == FRER_PAGE);
+  assign cbs_wr_en = wr_en && (aw_addr_reg[15:6] == CBS_PAGE);
 
   // global registers
   reg [IRQ_W-1:0] irq_status_reg;
@@ -215,7 +228,14 @@ module ol_csr_regs (
     link_prev_reg <= link_up;
   end
 
-  assign irq_cause = {verify_change, |learn_fail_count, |(link_up ^ link_prev_reg)};
+  assign irq_cause = {
+    protected_drop_cause,
+    frer_cause,
+    underrun_cause,
+    verify_change,
+    |learn_fail_count,
+    |(link_up ^ link_prev_reg)
+  };
 
   always @(posedge clk) begin
     if (rst) begin
@@ -334,7 +354,8 @@ module ol_csr_regs (
   reg [11:0] st_vid_reg;
   reg st_valid_reg;
   reg [28:0] st_cfg0_reg;
-  reg [4:0] st_cfg1_reg;
+  reg [`OL_HIST_W-1:0] st_hist_reg;
+  reg [`OL_SEQ_W-1:0] st_reset_time_reg;
   reg st_busy_reg;
   reg st_cmd_valid_reg;
   reg st_cmd_write_reg;
@@ -346,18 +367,29 @@ module ol_csr_regs (
       && (w_data_reg[1:0] != 2'd0) && !st_busy_reg;
   wire st_take = st_cmd_valid_reg && st_cmd_ready;
 
+  // staged entry as a configuration word
+  reg [`OL_SCFG_W-1:0] st_cfg_word;
+
+  always @(*) begin
+    st_cfg_word = {`OL_SCFG_W{1'b0}};
+    st_cfg_word[28:0] = st_cfg0_reg;
+    st_cfg_word[`OL_SCFG_HIST] = st_hist_reg;
+    st_cfg_word[`OL_SCFG_RESET] = st_reset_time_reg;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      st_index_reg     <= 8'd0;
-      st_da_lo_reg     <= 32'd0;
-      st_da_hi_reg     <= 16'd0;
-      st_vid_reg       <= 12'd0;
-      st_valid_reg     <= 1'b0;
-      st_cfg0_reg      <= 29'd0;
-      st_cfg1_reg      <= 5'd0;
-      st_busy_reg      <= 1'b0;
-      st_cmd_valid_reg <= 1'b0;
-      st_cmd_write_reg <= 1'b0;
+      st_index_reg      <= 8'd0;
+      st_da_lo_reg      <= 32'd0;
+      st_da_hi_reg      <= 16'd0;
+      st_vid_reg        <= 12'd0;
+      st_valid_reg      <= 1'b0;
+      st_cfg0_reg       <= 29'd0;
+      st_hist_reg       <= {`OL_HIST_W{1'b0}};
+      st_reset_time_reg <= {`OL_SEQ_W{1'b0}};
+      st_busy_reg       <= 1'b0;
+      st_cmd_valid_reg  <= 1'b0;
+      st_cmd_write_reg  <= 1'b0;
     end else begin
       if (st_start) begin
         st_busy_reg      <= 1'b1;
@@ -398,9 +430,11 @@ module ol_csr_regs (
         st_cfg0_reg <= st_rsp_cfg[28:0];
       end
       if (wr_global && wr_word == A_ST_CFG1) begin
-        st_cfg1_reg <= (st_cfg1_reg & ~w_mask[4:0]) | (w_data_reg[4:0] & w_mask[4:0]);
+        st_hist_reg <= (st_hist_reg & ~w_mask[4:0]) | (w_data_reg[4:0] & w_mask[4:0]);
+        st_reset_time_reg <= (st_reset_time_reg & ~w_mask[31:16]) | (w_data_reg[31:16] & w_mask[31:16]);
       end else if (st_rsp_valid) begin
-        st_cfg1_reg <= st_rsp_cfg[36:32];
+        st_hist_reg <= st_rsp_cfg[`OL_SCFG_HIST];
+        st_reset_time_reg <= st_rsp_cfg[`OL_SCFG_RESET];
       end
     end
   end
@@ -409,7 +443,7 @@ module ol_csr_regs (
     if (st_start) begin
       st_cmd_index_reg <= st_index_reg;
       st_cmd_key_reg   <= {st_valid_reg, st_vid_reg, st_da_hi_reg, st_da_lo_reg};
-      st_cmd_cfg_reg   <= {27'd0, st_cfg1_reg, 3'd0, st_cfg0_reg};
+      st_cmd_cfg_reg   <= st_cfg_word;
     end
   end
 
@@ -491,6 +525,8 @@ module ol_csr_regs (
   reg [31:0] local_rdata_reg;
   reg counter_sel_reg;
   reg mm_sel_reg;
+  reg frer_sel_reg;
+  reg cbs_sel_reg;
   reg [31:0] local_rdata;
 
   wire ar_take = s_axil_arvalid && s_axil_arready;
@@ -545,7 +581,7 @@ module ol_csr_regs (
         A_ST_DA_LO: local_rdata = st_da_lo_reg;
         A_ST_DA_HI: local_rdata = {st_valid_reg, 3'd0, st_vid_reg, st_da_hi_reg};
         A_ST_CFG0: local_rdata = {3'd0, st_cfg0_reg};
-        A_ST_CFG1: local_rdata = {27'd0, st_cfg1_reg};
+        A_ST_CFG1: local_rdata = {st_reset_time_reg, 11'd0, st_hist_reg};
         A_ST_CMD: local_rdata = {st_busy_reg, 31'd0};
         default: local_rdata = 32'd0;
       endcase
@@ -578,10 +614,16 @@ module ol_csr_regs (
       local_rdata_reg <= local_rdata;
       counter_sel_reg <= rd_port_any && rd_offset[3];
       mm_sel_reg <= ar_addr_reg[15:9] == MM_PAGE;
+      frer_sel_reg <= ar_addr_reg[15:6] == FRER_PAGE;
+      cbs_sel_reg <= ar_addr_reg[15:6] == CBS_PAGE;
     end
     if (read_step_reg[READ_STEPS-1]) begin
       if (mm_sel_reg) begin
         rdata_reg <= mm_rd_data;
+      end else if (frer_sel_reg) begin
+        rdata_reg <= frer_rd_data;
+      end else if (cbs_sel_reg) begin
+        rdata_reg <= cbs_rd_data;
       end else if (counter_sel_reg) begin
         rdata_reg <= cnt_rd_data;
       end else begin
@@ -597,7 +639,7 @@ module ol_csr_regs (
   assign cnt_rd_port = rd_port;
   assign cnt_rd_index = rd_offset[2:0];
   assign mm_rd_port = ar_addr_reg[8:6];
-  assign mm_rd_offset = ar_addr_reg[5:2];
-  assign mm_rd_sample = read_step_reg[0];
+  assign page_rd_offset = ar_addr_reg[5:2];
+  assign page_rd_sample = read_step_reg[0];
 
 endmodule

@@ -21,6 +21,8 @@ bind ol_csr ol_csr_chk u_ol_csr_chk (
     .irq            (irq),
     .irq_status     (u_regs.irq_status_reg),
     .irq_enable     (u_regs.irq_enable_reg),
+    .adm_prot_event (adm_prot_event),
+    .frer_irq_event (frer_irq_event),
     .s_axis_tdata   (s_axis_tdata),
     .s_axis_tkeep   (s_axis_tkeep),
     .s_axis_tlast   (s_axis_tlast),
@@ -50,5 +52,14 @@ bind ol_csr ol_csr_chk u_ol_csr_chk (
     .tx_event       (tx_event),
     .mm_status      (mm_status),
     .cfg_mm         (cfg_mm),
-    .cfg_pre_mask   (cfg_pre_mask)
+    .cfg_pre_mask   (cfg_pre_mask),
+    .frer_busy      (u_frer.busy_reg),
+    .m_cnt_valid    (m_cnt_valid),
+    .m_cnt_ready    (m_cnt_ready),
+    .m_cnt_stream   (m_cnt_stream),
+    .s_cnt_valid    (s_cnt_valid),
+    .cbs_busy       (u_cbs.busy_reg),
+    .shp_cmd_valid  (shp_cmd_valid),
+    .shp_rsp_valid  (shp_rsp_valid),
+    .tx_charge      (tx_charge)
 );

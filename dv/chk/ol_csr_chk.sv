@@ -21,8 +21,10 @@ module ol_csr_chk (
     input                                  s_axil_rvalid,
     input                                  s_axil_rready,
     input                                  irq,
-    input [                           2:0] irq_status,
-    input [                           2:0] irq_enable,
+    input [                           5:0] irq_status,
+    input [                           5:0] irq_enable,
+    input [                 `OL_PORTS-1:0] adm_prot_event,
+    input [                           1:0] frer_irq_event,
     input [                          63:0] s_axis_tdata,
     input [                           7:0] s_axis_tkeep,
     input                                  s_axis_tlast,
@@ -52,7 +54,16 @@ module ol_csr_chk (
     input [ `OL_LINE_PORTS*`OL_TXEV_W-1:0] tx_event,
     input [ `OL_LINE_PORTS*`OL_MMST_W-1:0] mm_status,
     input [`OL_LINE_PORTS*`OL_MMCFG_W-1:0] cfg_mm,
-    input [`OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask
+    input [`OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask,
+    input                                  frer_busy,
+    input                                  m_cnt_valid,
+    input                                  m_cnt_ready,
+    input [              `OL_STREAM_W-1:0] m_cnt_stream,
+    input                                  s_cnt_valid,
+    input                                  cbs_busy,
+    input                                  shp_cmd_valid,
+    input                                  shp_rsp_valid,
+    input [               2*`OL_CHG_W-1:0] tx_charge
 );
 
   localparam PACE_WINDOW = 34;
@@ -131,6 +142,103 @@ module ol_csr_chk (
   // interrupt
   a_irq_level :
   assert property (@(posedge clk) disable iff (rst) irq == |(irq_status & irq_enable));
+
+  // causes of the stream units and line ports set their bits
+  logic [`OL_LINE_PORTS-1:0] underrun_event;
+
+  always_comb begin
+    for (int p = 0; p < `OL_LINE_PORTS; p++)
+    underrun_event[p] = tx_event[`OL_TXEV_W*p+`OL_TXEV_UNDERRUN];
+  end
+
+  a_irq_underrun :
+  assert property (@(posedge clk) disable iff (rst) |underrun_event |=> irq_status[3]);
+
+  a_irq_frer :
+  assert property (@(posedge clk) disable iff (rst) |frer_irq_event |=> irq_status[4]);
+
+  a_irq_protected_drop :
+  assert property (@(posedge clk) disable iff (rst) |adm_prot_event |=> irq_status[5]);
+
+  // stream recovery counter reads: one request at a time, answered two cycles after it is taken
+  localparam int CNT_LATENCY = 2;
+
+  a_cnt_request_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cnt_valid && !m_cnt_ready |=> m_cnt_valid && $stable(
+      m_cnt_stream
+  ));
+
+  a_cnt_request_busy :
+  assert property (@(posedge clk) disable iff (rst) m_cnt_valid |-> frer_busy);
+
+  a_cnt_answer :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cnt_valid && m_cnt_ready |-> ##CNT_LATENCY s_cnt_valid);
+
+  a_cnt_answer_requested :
+  assert property (@(posedge clk) disable iff (rst) s_cnt_valid |-> $past(
+      m_cnt_valid && m_cnt_ready, CNT_LATENCY
+  ) && frer_busy);
+
+  a_cnt_one_request :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cnt_valid && m_cnt_ready |=> !m_cnt_valid [*CNT_LATENCY]);
+
+  // shaper commands: always taken, one at a time, each answered after a fixed delay
+  localparam int SHP_LATENCY = 4;
+
+  a_shp_command_busy :
+  assert property (@(posedge clk) disable iff (rst) shp_cmd_valid |-> cbs_busy);
+
+  a_shp_one_command :
+  assert property (@(posedge clk) disable iff (rst)
+      shp_cmd_valid |=> !shp_cmd_valid [*SHP_LATENCY]);
+
+  a_shp_answer :
+  assert property (@(posedge clk) disable iff (rst) shp_cmd_valid |-> ##SHP_LATENCY shp_rsp_valid);
+
+  a_shp_answer_requested :
+  assert property (@(posedge clk) disable iff (rst) shp_rsp_valid |-> $past(
+      shp_cmd_valid, SHP_LATENCY
+  ) && cbs_busy);
+
+  // host charge report, one cycle behind the beats on m_axis
+  localparam int CHG_W = `OL_CHG_W;
+  wire [CHG_W-1:0] charge = tx_charge[CHG_W-1:0];
+  wire charge_busy = charge[`OL_CHG_BUSY];
+  wire charge_done = charge[`OL_CHG_DONE];
+  wire [`OL_CHG_BYTES_W-1:0] charge_bytes = charge[`OL_CHG_BYTES];
+  wire [`OL_QUEUE_W-1:0] charge_queue = charge[`OL_CHG_QUEUE];
+  wire m_beat = m_axis_tvalid && m_axis_tready;
+
+  a_charge_one_channel :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_charge[2*CHG_W-1:CHG_W] == '0 && !charge[`OL_CHG_HELD]);
+
+  logic [`OL_CHG_BYTES_W-1:0] beat_charge;
+
+  always_comb beat_charge = $countones(m_axis_tkeep) + (m_axis_tlast ? `OL_CHG_OVERHEAD : 0);
+
+  a_charge_bytes :
+  assert property (@(posedge clk) disable iff (rst) m_beat |=> charge_bytes == $past(beat_charge));
+
+  a_charge_idle :
+  assert property (@(posedge clk) disable iff (rst) !m_beat |=> charge_bytes == 0 && !charge_done);
+
+  a_charge_done :
+  assert property (@(posedge clk) disable iff (rst) m_beat |=> charge_busy && charge_done == $past(
+      m_axis_tlast
+  ));
+
+  a_charge_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      charge_busy && !charge_done |=> charge_busy && $stable(
+      charge_queue
+  ));
+
+  a_charge_starts_with_beat :
+  assert property (@(posedge clk) disable iff (rst) $rose(charge_busy) |-> $past(m_beat));
 
   // host streams
   m_s_axis_held :
@@ -323,6 +431,15 @@ module ol_csr_chk (
   a_mm_read :
   assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && read_mm |->
       s_axil_rdata == read_expect);
+
+  c_cnt_answer :
+  cover property (@(posedge clk) disable iff (rst) s_cnt_valid);
+
+  c_shp_answer :
+  cover property (@(posedge clk) disable iff (rst) shp_rsp_valid);
+
+  c_charge_done :
+  cover property (@(posedge clk) disable iff (rst) charge_done);
 
   c_mm_counter_read :
   cover property (@(posedge clk) disable iff (rst) s_axil_rvalid && read_mm && s_axil_rdata != 0 &&
