@@ -22,6 +22,7 @@ module ol_buf (
     output     [  2*`OL_PORTS*`OL_DESC_W-1:0] m_rd_desc,
     output     [           2*`OL_PORTS*5-1:0] m_rd_level,
     input      [             2*`OL_PORTS-1:0] m_rd_ready,
+    output     [             2*`OL_PORTS-1:0] m_rd_soon,
     output     [          `OL_CELL_CNT_W-1:0] free_cells,
     output reg [`OL_PORTS*`OL_CELL_CNT_W-1:0] port_cells
 );
@@ -87,6 +88,7 @@ module ol_buf (
   wire [        CTXS*PORTS-1:0] cand_map;
   wire [CTXS*`OL_CELL_BITS-1:0] row_out;
   wire [       CTXS*PROG_W-1:0] progress_all;
+  wire [              CTXS-1:0] early_all;
   wire [              CTXS-1:0] drain_req;
   wire [              CTXS-1:0] drain_grant;
   wire [       CTXS*CELL_W-1:0] drain_cell;
@@ -106,6 +108,7 @@ module ol_buf (
   wire [                   1:0] avail;
   wire [            CELL_W-1:0] avail_cell0;
   wire [            CELL_W-1:0] avail_cell1;
+  wire                          avail_spare;
   wire [                   1:0] take_now;
 
   // write bus, valid in the write access cycle
@@ -172,6 +175,7 @@ module ol_buf (
           .bus_complete  (bus_complete),
           .bus_next      (bus_next),
           .progress      (progress_all[c*PROG_W+:PROG_W]),
+          .early_hold    (early_all[c]),
           .drain_req     (drain_req[c]),
           .drain_grant   (drain_grant[c]),
           .drain_cell    (drain_cell[c*CELL_W+:CELL_W]),
@@ -214,6 +218,7 @@ module ol_buf (
       .avail         (avail),
       .avail_cell0   (avail_cell0),
       .avail_cell1   (avail_cell1),
+      .avail_spare   (avail_spare),
       .free_cells    (free_cells),
       .ack_valid     (ack_valid),
       .ack_write     (ack_write),
@@ -259,6 +264,7 @@ module ol_buf (
       .avail      (avail),
       .avail_cell0(avail_cell0),
       .avail_cell1(avail_cell1),
+      .avail_spare(avail_spare),
       .take       (take_now),
       .free_cells (free_cells)
   );
@@ -362,6 +368,23 @@ module ol_buf (
     link_late_reg <= link_early_reg[LINK_W-1:12];
   end
 
+  // write bus a cycle late, for readers that take their descriptor in a commit cycle
+  reg [  CELL_W-1:0] late_cell_reg;
+  reg [         6:0] late_fill_reg;
+  reg                late_final_reg;
+  reg                late_bad_reg;
+  reg                late_complete_reg;
+  reg [  CELL_W-1:0] late_next_reg;
+
+  always @(posedge clk) begin
+    late_cell_reg     <= bus_cell;
+    late_fill_reg     <= bus_fill;
+    late_final_reg    <= bus_final;
+    late_bad_reg      <= bus_bad;
+    late_complete_reg <= bus_complete;
+    late_next_reg     <= bus_next;
+  end
+
   // read engines
   wire [             CHANNELS-1:0] done_valid;
   wire [             CHANNELS-1:0] done_grant;
@@ -377,14 +400,21 @@ module ol_buf (
           .clk         (clk),
           .rst         (rst),
           .decide      (!phase_reg && half_hot_reg[ch/2]),
-          .bus_valid   (bus_valid),
-          .bus_cell    (bus_cell),
-          .bus_fill    (bus_fill),
-          .bus_final   (bus_final),
-          .bus_bad     (bus_bad),
-          .bus_complete(bus_complete),
-          .bus_next    (bus_next),
+          .wbus_valid   (bus_valid),
+          .wbus_cell    (bus_cell),
+          .wbus_fill    (bus_fill),
+          .wbus_final   (bus_final),
+          .wbus_bad     (bus_bad),
+          .wbus_complete(bus_complete),
+          .wbus_next    (bus_next),
+          .late_cell    (late_cell_reg),
+          .late_fill    (late_fill_reg),
+          .late_final   (late_final_reg),
+          .late_bad     (late_bad_reg),
+          .late_complete(late_complete_reg),
+          .late_next    (late_next_reg),
           .progress_all(progress_all),
+          .early_all   (early_all),
           .s_desc_valid(s_desc_valid[ch/2] && (s_desc_pch[ch/2] == ch[0])),
           .s_desc      (s_desc[(ch/2)*`OL_DESC_W+:`OL_DESC_W]),
           .s_desc_ready(s_desc_ready[ch]),
@@ -401,6 +431,7 @@ module ol_buf (
           .m_rd_desc   (m_rd_desc[ch*`OL_DESC_W+:`OL_DESC_W]),
           .m_rd_level  (m_rd_level[ch*5+:5]),
           .m_rd_ready  (m_rd_ready[ch]),
+          .m_rd_soon   (m_rd_soon[ch]),
           .done_valid  (done_valid[ch]),
           .done_cell   (done_cell[ch*CELL_W+:CELL_W]),
           .done_fanout (done_fanout[ch*`OL_FANOUT_W+:`OL_FANOUT_W]),

@@ -24,6 +24,7 @@ module ol_buf_commit (
     input      [                         1:0] avail,
     input      [              `OL_CELL_W-1:0] avail_cell0,
     input      [              `OL_CELL_W-1:0] avail_cell1,
+    input                                     avail_spare,
     input      [          `OL_CELL_CNT_W-1:0] free_cells,
     output reg [                `OL_CTXS-1:0] ack_valid,
     output reg                                ack_write,
@@ -205,6 +206,36 @@ module ol_buf_commit (
   wire x_trunc = |(cand_trunc & pick_hot);
   wire x_bad = |(cand_bad & pick_hot);
 
+  // Head cells ahead of the first commit. In the cycles between write decisions, one frame
+  // whose first cell is open and unanswered gets its head cell and head record, so that queue
+  // management can hand out a cut-through copy before the ingress port's write slot comes.
+  // Contexts acknowledged in the cycle before are skipped because their candidate is old, and
+  // so are those of the port decided in the next cycle, which would see an old candidate.
+  wire [PORTS-1:0] after_hot = {next_hot[PORTS-2:0], next_hot[PORTS-1]};
+  wire [ CTXS-1:0] after_ctx;
+
+  generate
+    for (c = 0; c < CTXS; c = c + 1) begin : g_after
+      localparam integer PORT = (c == `OL_HOST_CTX) ? `OL_HOST_PORT : c / 2;
+      assign after_ctx[c] = after_hot[PORT];
+    end
+  endgenerate
+
+  wire [CTXS-1:0] alloc_req = cand_need_head & ~cand_close & ~cand_drop & ~cand_ok &
+      ~acked_reg & ~after_ctx;
+  wire alloc_act = phase && avail_spare && (|alloc_req);
+  wire [CTXS-1:0] alloc_hot = alloc_req & ~(alloc_req - 1'b1);
+  reg [`OL_CTX_W-1:0] alloc_ctx;
+
+  always @(*) begin
+    alloc_ctx = {`OL_CTX_W{1'b0}};
+    for (n = 0; n < CTXS; n = n + 1) begin
+      if (alloc_hot[n]) begin
+        alloc_ctx = n[`OL_CTX_W-1:0];
+      end
+    end
+  end
+
   reg act;
   reg do_write;
   reg do_head_rec;
@@ -232,6 +263,9 @@ module ol_buf_commit (
     do_cell = x_need_head ? avail_cell0 : x_cell;
     do_next = x_need_head ? avail_cell1 : avail_cell0;
     do_head = x_need_head ? avail_cell0 : x_head;
+    if (alloc_act) begin
+      ack_head = 1'b1;
+    end
     if (pick_valid) begin
       if (x_drop) begin
         // released or truncated frame: records only, no write
@@ -280,10 +314,10 @@ module ol_buf_commit (
   end
 
   always @(*) begin
-    ack_valid = {CTXS{act}} & pick_hot;
+    ack_valid = ({CTXS{act}} & pick_hot) | ({CTXS{alloc_act}} & alloc_hot);
   end
 
-  assign take_now = act ? take : 2'd0;
+  assign take_now = act ? take : {1'b0, alloc_act};
 
   // stage m: row read from staging
   reg                 m_write_reg;
@@ -379,7 +413,7 @@ module ol_buf_commit (
     end else begin
       w_head_rec_reg <= phase && m_head_rec_reg;
       w_end_rec_reg <= phase && m_end_rec_reg;
-      m_head_valid <= w_head_rec_reg;
+      m_head_valid <= w_head_rec_reg || alloc_act;
       m_end_valid <= w_end_rec_reg;
     end
     if (phase) begin
@@ -389,7 +423,7 @@ module ol_buf_commit (
       w_bad_reg  <= m_bad_reg;
       w_len_reg  <= m_len_reg;
     end
-    m_head <= {w_cell_reg, w_ctx_reg};
+    m_head <= alloc_act ? {avail_cell0, alloc_ctx} : {w_cell_reg, w_ctx_reg};
     m_end  <= {w_len_reg, w_bad_reg, w_head_reg, w_ctx_reg};
   end
 

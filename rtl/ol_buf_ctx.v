@@ -43,6 +43,7 @@ module ol_buf_ctx #(
     input                          bus_complete,
     input      [   `OL_CELL_W-1:0] bus_next,
     output     [    `OL_PROG_W-1:0] progress,
+    output                         early_hold,
     output                         drain_req,
     input                          drain_grant,
     output     [   `OL_CELL_W-1:0] drain_cell,
@@ -61,6 +62,10 @@ module ol_buf_ctx #(
   // no earlier than START_AGE cycles after it arrived, which covers the
   // latest commit of any later word of the frame.
   localparam [5:0] START_AGE = 6'd42;
+
+  // A start promised ahead of its first word waits only EARLY_AGE cycles, for
+  // a transmitter whose word time is 34 cycles or more.
+  localparam [5:0] EARLY_AGE = 6'd17;
 
   // staging cells
   reg [`OL_CELL_BITS-1:0] data_reg          [    0:STAGES-1];
@@ -426,6 +431,10 @@ module ol_buf_ctx #(
   assign drain_map   = early_flush ? cand_map : ans_map_reg[ans_rd_reg];
 
   // progress register, loaded from the write bus
+  // A head cell taken ahead of the first commit shows as an empty cell, so a reader that
+  // gets the frame before the commit waits for it on the write bus.
+  wire head_ahead = ack_valid && ack_head && !ack_write && !ack_pop;
+
   wire bus_mine = bus_valid && (bus_ctx == CTX);
 
   always @(posedge clk) begin
@@ -445,6 +454,14 @@ module ol_buf_ctx #(
       prog_next_reg <= bus_next;
       prog_final_reg <= bus_final;
       prog_bad_reg <= bus_bad;
+    end else if (head_ahead) begin
+      prog_head_reg <= ack_cell0;
+      prog_cell_reg <= ack_cell0;
+      prog_fill_reg <= 7'd0;
+      prog_complete_reg <= 1'b0;
+      prog_next_reg <= {`OL_CELL_W{1'b0}};
+      prog_final_reg <= 1'b0;
+      prog_bad_reg <= 1'b0;
     end
   end
 
@@ -488,6 +505,8 @@ module ol_buf_ctx #(
   end
 
   wire gate_hold = gate_known_reg && !ended_reg && (age_reg != START_AGE);
+
+  assign early_hold = gate_known_reg && !ended_reg && (age_reg < EARLY_AGE);
 
   assign progress = {
     gate_head_reg,

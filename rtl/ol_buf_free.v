@@ -10,6 +10,7 @@ module ol_buf_free (
     output     [               1:0] avail,
     output     [    `OL_CELL_W-1:0] avail_cell0,
     output     [    `OL_CELL_W-1:0] avail_cell1,
+    output                          avail_spare,
     input      [               1:0] take,
     output reg [`OL_CELL_CNT_W-1:0] free_cells
 );
@@ -199,6 +200,8 @@ module ol_buf_free (
   assign avail = (ready_count_reg >= 4'd2) ? 2'd2 : ready_count_reg[1:0];
   assign avail_cell0 = ready_cell_reg[ready_rd_reg];
   assign avail_cell1 = ready_cell_reg[ready_rd_reg+3'd1];
+  // a cell can be taken ahead of a commit and still leave two for it
+  assign avail_spare = ready_count_reg >= 4'd3;
 
   // free count
   always @(posedge clk) begin

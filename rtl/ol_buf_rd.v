@@ -6,14 +6,21 @@ module ol_buf_rd #(
     input                        clk,
     input                        rst,
     input                        decide,
-    input                        bus_valid,
-    input  [     `OL_CELL_W-1:0] bus_cell,
-    input  [                6:0] bus_fill,
-    input                        bus_final,
-    input                        bus_bad,
-    input                        bus_complete,
-    input  [     `OL_CELL_W-1:0] bus_next,
+    input                        wbus_valid,
+    input  [     `OL_CELL_W-1:0] wbus_cell,
+    input  [                6:0] wbus_fill,
+    input                        wbus_final,
+    input                        wbus_bad,
+    input                        wbus_complete,
+    input  [     `OL_CELL_W-1:0] wbus_next,
+    input  [     `OL_CELL_W-1:0] late_cell,
+    input  [                6:0] late_fill,
+    input                        late_final,
+    input                        late_bad,
+    input                        late_complete,
+    input  [     `OL_CELL_W-1:0] late_next,
     input  [`OL_CTXS*`OL_PROG_W-1:0] progress_all,
+    input  [           `OL_CTXS-1:0] early_all,
     input                        s_desc_valid,
     input  [     `OL_DESC_W-1:0] s_desc,
     output                       s_desc_ready,
@@ -30,6 +37,7 @@ module ol_buf_rd #(
     output [     `OL_DESC_W-1:0] m_rd_desc,
     output [                4:0] m_rd_level,
     input                        m_rd_ready,
+    output                       m_rd_soon,
     output                       done_valid,
     output [     `OL_CELL_W-1:0] done_cell,
     output [   `OL_FANOUT_W-1:0] done_fanout,
@@ -203,6 +211,27 @@ module ol_buf_rd #(
   assign occupancy = used;
 
   // capture from the write bus
+  // A commit in the cycle a descriptor is taken is captured a cycle late from the copy of the
+  // bus, which saves a frame that is already committed a wait for the read slot. Commits come
+  // every other cycle, so the copy never meets a commit of its own.
+  reg late_take_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      late_take_reg <= 1'b0;
+    end else begin
+      late_take_reg <= take_desc && wbus_valid;
+    end
+  end
+
+  wire bus_valid = late_take_reg || wbus_valid;
+  wire [`OL_CELL_W-1:0] bus_cell = late_take_reg ? late_cell : wbus_cell;
+  wire [6:0] bus_fill = late_take_reg ? late_fill : wbus_fill;
+  wire bus_final = late_take_reg ? late_final : wbus_final;
+  wire bus_bad = late_take_reg ? late_bad : wbus_bad;
+  wire bus_complete = late_take_reg ? late_complete : wbus_complete;
+  wire [`OL_CELL_W-1:0] bus_next = late_take_reg ? late_next : wbus_next;
+
   wire [3:0] bus_limit = word_limit(bus_fill, bus_final, bus_complete);
   wire [3:0] bus_words = words_new(bus_limit, word_reg, bus_final);
   wire bus_hit = busy_reg && ct_reg && !wait_link_reg && bus_valid && (bus_cell == cell_reg);
@@ -343,8 +372,9 @@ module ol_buf_rd #(
       stage4_reg <= {REC_W{1'b0}};
     end else begin
       stage1_reg <= stage2_reg;
-      stage2_reg <= stage3_reg;
-      stage3_reg <= capture ? capture_rec : stage4_reg;
+      // a late capture joins a stage further on, in step with the row it takes
+      stage2_reg <= (capture && late_take_reg) ? capture_rec : stage3_reg;
+      stage3_reg <= (capture && !late_take_reg) ? capture_rec : stage4_reg;
       stage4_reg <= read_issue ? read_rec : {REC_W{1'b0}};
     end
   end
@@ -446,7 +476,6 @@ module ol_buf_rd #(
     end
   end
 
-  assign draining = since_pop_reg != DRAIN_CYCLES;
   assign m_rd = fifo_reg[rd_ptr_reg];
   assign m_rd_level = start_gated ? 5'd0 : level_reg;
 
@@ -484,6 +513,50 @@ module ol_buf_rd #(
   assign m_rd_desc = desc_fifo_reg[desc_rd_reg];
   assign start_gated = start_hold_reg && (desc_count_reg == 3'd1) && m_rd[`OL_DW_START];
   wire desc_fifo_ready = desc_count_reg != DESC_DEPTH;
+
+  // Early start promise. The start word of a cut-through frame is offered
+  // within 27 cycles of it: the next read slot and the read latency take up to
+  // 23, and the context's early hold leaves at most 27 of the start gate. The
+  // promise is shown from the cycle the descriptor is taken. A frame whose
+  // r-tag is removed needs its later words sooner and never gets it.
+  reg  fresh_reg;
+  reg  remove_reg;
+  reg  early_sel_reg;
+  reg  soon_reg;
+
+  wire start_pop = pop && m_rd[`OL_DW_START];
+  wire desc_remove = s_desc[`OL_DESC_RTAG_OP] == `OL_RTAG_REMOVE;
+  wire desc_open = !early_all[context_of(s_desc[`OL_DESC_CTX])];
+  wire frame_open = !(early_sel_reg && (prog_reg[`OL_PROG_GATE] == head_reg));
+  wire soon_new = take_desc && s_desc[`OL_DESC_CT] && !s_desc[`OL_DESC_BAD] && !desc_remove &&
+      (desc_count_reg == 3'd0) && desc_open && done_room;
+  wire soon_late = busy_reg && ct_reg && !drain_reg && !remove_reg && fresh_reg &&
+      (desc_count_reg == 3'd1) && frame_open && done_room;
+
+  always @(posedge clk) begin
+    early_sel_reg <= early_all[context_of(ctx_next)];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fresh_reg  <= 1'b0;
+      remove_reg <= 1'b0;
+      soon_reg   <= 1'b0;
+    end else begin
+      if (take_desc) begin
+        fresh_reg  <= 1'b1;
+        remove_reg <= desc_remove;
+      end else if (start_pop) begin
+        fresh_reg <= 1'b0;
+      end
+      soon_reg <= !start_pop && (soon_new || (!take_desc && (soon_reg || soon_late)));
+    end
+  end
+
+  assign m_rd_soon = soon_reg || soon_new;
+
+  // A promised channel claims the read slot as one about to run dry.
+  assign draining  = (since_pop_reg != DRAIN_CYCLES) || soon_reg;
 
   // no descriptor is taken while in reset
   reg  run_reg;
