@@ -17,13 +17,15 @@ module ol_tx #(
     input  [  2*`OL_DW_W-1:0] s_rd,
     input  [2*`OL_DESC_W-1:0] s_rd_desc,
     input  [   2*LEVEL_W-1:0] s_rd_level,
+    input  [             1:0] s_rd_soon,
     output [             1:0] s_rd_ready,
     input  [ `OL_MMCFG_W-1:0] cfg_mm,
     input                     mm_verify_rx,
     input                     mm_respond_rx,
     output                    mm_active,
     output [  `OL_MMST_W-1:0] mm_status,
-    output [  `OL_TXEV_W-1:0] tx_event
+    output [  `OL_TXEV_W-1:0] tx_event,
+    output [ 2*`OL_CHG_W-1:0] tx_charge
 );
 
   localparam EXPRESS_DEPTH = 4;
@@ -32,8 +34,16 @@ module ol_tx #(
 
   // Cut-through start threshold in words offered, indexed by port rate (1, 2.5, 5, 10 Gb/s).
   // The buffer holds a cut-through start word back until no later word can be late, so one
-  // word is enough.
-  localparam [4*4-1:0] CT_START_WORDS = {4'd1, 4'd1, 4'd1, 4'd1};
+  // word is enough. At 1 Gb/s the start may go out on the buffer's promise of that word.
+  localparam [4*4-1:0] CT_START_WORDS = {4'd1, 4'd1, 4'd1, 4'd0};
+
+  // frames between the read channel and the end of their charge
+  localparam QUEUE_DEPTH = 4;
+  localparam [`OL_CHG_BYTES_W-1:0] NO_CHARGE = 0;
+  localparam [`OL_CHG_BYTES_W-1:0] FCS_CHARGE = 4;
+  localparam [`OL_CHG_BYTES_W-1:0] OVERHEAD_CHARGE = `OL_CHG_OVERHEAD;
+  // a removal start waits for a pcs strobe this many cycles after its first word is read
+  localparam [1:0] REMOVE_WAIT = 2'd2;
 
   reg  [            3:0] start_words_reg;
   reg                    link_reg;
@@ -66,6 +76,21 @@ module ol_tx #(
   wire                   underrun_event;
   wire                   frag_event;
   wire                   drop_event;
+  wire                   e_sent;
+  wire                   p_sent;
+  wire                   e_cut;
+  wire                   p_cut;
+  wire                   p_held;
+  wire [            1:0] rd_take;
+  wire [            1:0] queue_room;
+  wire                   e_edit_valid;
+  wire [   `OL_DW_W-1:0] e_edit_word;
+  wire                   p_edit_valid;
+  wire [   `OL_DW_W-1:0] p_edit_word;
+
+  wire [ `OL_DESC_W-1:0] e_desc = s_rd_desc[0+:`OL_DESC_W];
+  wire [ `OL_DESC_W-1:0] p_desc = s_rd_desc[`OL_DESC_W+:`OL_DESC_W];
+  wire [            1:0] rd_offer = s_rd_valid & queue_room;
 
   // inputs registered at the boundary
   always @(posedge clk) begin
@@ -86,17 +111,72 @@ module ol_tx #(
     end
   end
 
-  // express channel
+  // r-tag editors, ahead of the fcs
+  ol_frer_rtag u_rtag (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (rd_offer[0]),
+      .s_word  (s_rd[0+:`OL_DW_W]),
+      .s_op    (e_desc[`OL_DESC_RTAG_OP]),
+      .s_seq   (e_desc[`OL_DESC_SEQ]),
+      .s_tagged(e_desc[`OL_DESC_TAGGED]),
+      .s_ready (rd_take[0]),
+      .m_valid (e_edit_valid),
+      .m_word  (e_edit_word),
+      .m_ready (e_read)
+  );
+
+  ol_frer_rtag u_prtag (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (rd_offer[1]),
+      .s_word  (s_rd[`OL_DW_W+:`OL_DW_W]),
+      .s_op    (p_desc[`OL_DESC_RTAG_OP]),
+      .s_seq   (p_desc[`OL_DESC_SEQ]),
+      .s_tagged(p_desc[`OL_DESC_TAGGED]),
+      .s_ready (rd_take[1]),
+      .m_valid (p_edit_valid),
+      .m_word  (p_edit_word),
+      .m_ready (p_read)
+  );
+
+  // A cut-through frame on a removal port needs each word one word time after the start rule
+  // would, because every word out takes bytes of the next word in. Its start waits for one
+  // more pcs strobe.
+  reg remove_hold_reg;
+  reg [1:0] remove_age_reg;
+  wire       remove_start = rd_take[0] && s_rd[`OL_DW_START] && e_desc[`OL_DESC_CT]
+      && (e_desc[`OL_DESC_RTAG_OP] == `OL_RTAG_REMOVE);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      remove_hold_reg <= 1'b0;
+      remove_age_reg  <= 2'd0;
+    end else if (remove_start) begin
+      remove_hold_reg <= 1'b1;
+      remove_age_reg  <= 2'd0;
+    end else if (remove_hold_reg) begin
+      if (remove_age_reg != REMOVE_WAIT) begin
+        remove_age_reg <= remove_age_reg + 2'd1;
+      end else if (m_tx_ready) begin
+        remove_hold_reg <= 1'b0;
+      end
+    end
+  end
+
+  // express channel; the descriptor moves on with the last word read, ahead of a word the
+  // editor adds, so the cut-through flag goes with the first word only
   ol_tx_feed #(
       .LEVEL_W(LEVEL_W),
       .DEPTH  (EXPRESS_DEPTH)
   ) u_feed (
       .clk        (clk),
       .rst        (rst),
-      .s_rd_valid (s_rd_valid[0]),
-      .s_rd       (s_rd[0+:`OL_DW_W]),
-      .s_rd_ct    (s_rd_desc[`OL_DESC_CT]),
+      .s_rd_valid (e_edit_valid),
+      .s_rd       (e_edit_word),
+      .s_rd_ct    (e_desc[`OL_DESC_CT] && e_edit_word[`OL_DW_START]),
       .s_rd_level (s_rd_level[0+:LEVEL_W]),
+      .s_rd_soon  (s_rd_soon[0]),
       .s_rd_ready (e_read),
       .start_words(start_words_reg),
       .ct_ok      (ct_ok),
@@ -113,10 +193,11 @@ module ol_tx #(
   ) u_pfeed (
       .clk        (clk),
       .rst        (rst),
-      .s_rd_valid (s_rd_valid[1]),
-      .s_rd       (s_rd[`OL_DW_W+:`OL_DW_W]),
+      .s_rd_valid (p_edit_valid),
+      .s_rd       (p_edit_word),
       .s_rd_ct    (1'b0),
       .s_rd_level (s_rd_level[LEVEL_W+:LEVEL_W]),
+      .s_rd_soon  (s_rd_soon[1]),
       .s_rd_ready (p_read),
       .start_words(start_words_reg),
       .ct_ok      (),
@@ -166,7 +247,7 @@ module ol_tx #(
       .e_valid       (e_valid),
       .e_entry       (e_entry),
       .e_pop         (e_pop),
-      .ct_ok         (ct_ok),
+      .ct_ok         (ct_ok && !remove_hold_reg),
       .p_valid       (p_present),
       .p_entry       (p_entry),
       .p_pop         (p_pop),
@@ -187,10 +268,15 @@ module ol_tx #(
       .frame_event   (frame_event),
       .underrun_event(underrun_event),
       .frag_event    (frag_event),
-      .drop_event    (drop_event)
+      .drop_event    (drop_event),
+      .e_sent        (e_sent),
+      .p_sent        (p_sent),
+      .e_cut         (e_cut),
+      .p_cut         (p_cut),
+      .p_held        (p_held)
   );
 
-  assign s_rd_ready = {p_read, e_read};
+  assign s_rd_ready = rd_take;
   assign m_tx_valid = !rst;
 
   // counter events
@@ -207,5 +293,79 @@ module ol_tx #(
   end
 
   assign tx_event = events;
+
+  // charge report per channel, express first
+  genvar ch;
+  generate
+    for (ch = 0; ch < 2; ch = ch + 1) begin : g_charge
+      wire [`OL_QUEUE_W-1:0] read_queue = (ch == 0) ? e_desc[`OL_DESC_QUEUE] : p_desc[`OL_DESC_QUEUE];
+      wire first_read = rd_take[ch] && s_rd[`OL_DW_W*ch+`OL_DW_START];
+      wire [3:0] count = (ch == 0) ? e_entry[`OL_TXE_CNT] : p_entry[`OL_TXE_CNT];
+      wire last = (ch == 0) ? e_entry[`OL_TXE_LAST] : p_entry[`OL_TXE_LAST];
+      wire sent = (ch == 0) ? e_sent : p_sent;
+      wire cut = (ch == 0) ? e_cut : p_cut;
+      wire held = (ch == 0) ? 1'b0 : p_held;
+      wire last_sent = sent && last;
+      wire [`OL_CHG_BYTES_W-1:0] sent_bytes = !sent ? NO_CHARGE :
+          {1'b0, count} + (last ? FCS_CHARGE : NO_CHARGE);
+      wire queue_valid;
+      wire [`OL_QUEUE_W-1:0] queue;
+
+      reg busy_reg;
+      reg done_reg;
+      reg owed_reg;
+      reg [`OL_CHG_W-1:0] charge_reg;
+
+      // An express frame started on the buffer's promise can end (underrun, link down) before
+      // its first word is read. Its queue then comes from the descriptor at the channel head,
+      // and its first word, read later to be drained, pushes nothing.
+      wire owed_now = done_reg && !queue_valid;
+      wire queue_push = first_read && !owed_reg && !owed_now;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          owed_reg <= 1'b0;
+        end else begin
+          owed_reg <= (owed_reg || owed_now) && !first_read;
+        end
+      end
+
+      // queue of each frame read, until its charge is done
+      ol_fifo #(
+          .WIDTH(`OL_QUEUE_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_queues (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(queue_push),
+          .s_ready(queue_room[ch]),
+          .s_data (read_queue),
+          .m_valid(queue_valid),
+          .m_ready(done_reg),
+          .m_data (queue),
+          .level  ()
+      );
+
+      // The overhead comes a cycle after the last word, so a full word, its fcs and the
+      // overhead never meet in one count.
+      always @(posedge clk) begin
+        if (rst) begin
+          busy_reg   <= 1'b0;
+          done_reg   <= 1'b0;
+          charge_reg <= {`OL_CHG_W{1'b0}};
+        end else begin
+          busy_reg                  <= (busy_reg || sent) && !last_sent && !cut;
+          done_reg                  <= last_sent || cut;
+          charge_reg[`OL_CHG_BUSY]  <= busy_reg || sent || done_reg;
+          charge_reg[`OL_CHG_HELD]  <= held;
+          charge_reg[`OL_CHG_DONE]  <= done_reg;
+          charge_reg[`OL_CHG_BYTES] <= sent_bytes + (done_reg ? OVERHEAD_CHARGE : NO_CHARGE);
+          charge_reg[`OL_CHG_QUEUE] <= queue_valid ? queue : read_queue;
+        end
+      end
+
+      assign tx_charge[`OL_CHG_W*ch+:`OL_CHG_W] = charge_reg;
+    end
+  endgenerate
 
 endmodule

@@ -27,7 +27,12 @@ module ol_tx_emit (
     output                 frame_event,
     output                 underrun_event,
     output                 frag_event,
-    output                 drop_event
+    output                 drop_event,
+    output                 e_sent,
+    output                 p_sent,
+    output                 e_cut,
+    output                 p_cut,
+    output                 p_held
 );
 
   localparam [2:0] PH_IDLE = 3'd0;
@@ -35,6 +40,7 @@ module ol_tx_emit (
   localparam [2:0] PH_DATA = 3'd2;
   localparam [2:0] PH_SPILL = 3'd3;
   localparam [2:0] PH_ABORT = 3'd4;
+  localparam [2:0] PH_WAIT = 3'd5;
 
   localparam [1:0] SRC_EXPRESS = 2'd0;
   localparam [1:0] SRC_PREEMPT = 2'd1;
@@ -116,6 +122,7 @@ module ol_tx_emit (
   reg frag_sent;
   reg dropped;
   reg start_taken;
+  reg load_word;
 
   // smd and fragment count codes
   function [7:0] smd_start;
@@ -180,7 +187,9 @@ module ol_tx_emit (
   wire       e_first = e_entry[`OL_TXE_FIRST];
   wire       e_ct = e_entry[`OL_TXE_CT];
   wire       p_first = p_entry[`OL_TXE_FIRST];
-  wire       e_ready = e_valid && e_first && (!e_ct || ct_ok) && !e_drain_reg;
+  // With no express word at hand, ct_ok is the buffer's promise of a cut-through start word
+  // before the next strobe but one, so the start character can go out first.
+  wire       e_ready = (e_valid ? e_first && (!e_ct || ct_ok) : ct_ok) && !e_drain_reg;
   wire       c_ready = p_held_reg && mm_active && !mm_hold && p_valid && !p_drain_reg;
   wire       s_ready = !p_held_reg && p_valid && p_first && !p_drain_reg && !mm_hold;
   wire [1:0] next_frame_count = frame_count_reg + 2'd1;
@@ -360,6 +369,7 @@ module ol_tx_emit (
     frag_sent        = 1'b0;
     dropped          = 1'b0;
     start_taken      = 1'b0;
+    load_word        = 1'b0;
 
     if (e_drain_reg && e_valid && e_entry[`OL_TXE_LAST]) begin
       e_drain_next = 1'b0;
@@ -402,7 +412,13 @@ module ol_tx_emit (
           end
         end
         PH_START, PH_DATA: begin
-          if (!link || !head_valid) begin
+          if (link && !head_valid && from_express) begin
+            // An express word due now may still come before the next strobe. An error word
+            // stands in for it and goes out only if the word does not come.
+            out_data_next = high_reg ? {HALF_ERROR, carry_reg} : WORD_ERROR;
+            out_ctrl_next = high_reg ? CTRL_HIGH_HALF : CTRL_ALL;
+            phase_next    = PH_WAIT;
+          end else if (!link || !head_valid) begin
             // bytes already carried go out ahead of the error character
             out_data_next = high_reg ? {HALF_ERROR, carry_reg} : WORD_ERROR;
             out_ctrl_next = high_reg ? CTRL_HIGH_HALF : CTRL_ALL;
@@ -416,28 +432,18 @@ module ol_tx_emit (
               dropped      = p_mode_reg && !link;
             end
           end else begin
-            out_data_next    = stream[63:0];
-            out_ctrl_next    = stream_ctrl;
-            carry_next       = head_data[63:32];
-            emit_pop         = 1'b1;
-            verify_word_next = verify_word_reg + {2'd0, from_verify};
-            if (split) begin
-              p_held_next = 1'b1;
-            end
-            if (!word_last) begin
-              phase_next = PH_DATA;
-            end else if (end_bytes < WORD_BYTES) begin
-              gap_next   = WORD_BYTES - end_bytes;
-              phase_next = PH_IDLE;
-              frame_done = word_done;
-            end else begin
-              tail_bytes_next = stream[127:64];
-              // four bits wrap, so sixteen bytes leave a full tail of eight
-              tail_count_next = end_bytes[3:0] - TAIL_FULL;
-              tail_done_next  = word_done;
-              phase_next      = PH_SPILL;
-            end
+            load_word = 1'b1;
           end
+        end
+        PH_WAIT: begin
+          // the stand-in error word is taken
+          out_data_next = WORD_IDLE;
+          out_ctrl_next = CTRL_ALL;
+          out_idle_next = 1'b1;
+          gap_next      = (high_reg ? HALF_BYTES : WORD_BYTES) + WORD_BYTES;
+          phase_next    = PH_IDLE;
+          underrun      = link;
+          e_drain_next  = 1'b1;
         end
         PH_SPILL: begin
           if (!link) begin
@@ -459,12 +465,15 @@ module ol_tx_emit (
           end
         end
         default: begin
-          out_data_next = WORD_ERROR;
-          out_ctrl_next = CTRL_ALL;
-          gap_next      = WORD_BYTES;
+          // bytes already carried go out ahead of the error character
+          out_data_next = high_reg ? {HALF_ERROR, carry_reg} : WORD_ERROR;
+          out_ctrl_next = high_reg ? CTRL_HIGH_HALF : CTRL_ALL;
+          gap_next      = high_reg ? HALF_BYTES : WORD_BYTES;
           phase_next    = PH_IDLE;
         end
       endcase
+    end else if (phase_reg == PH_WAIT) begin
+      load_word = link && head_valid;
     end else if (phase_reg == PH_IDLE) begin
       // an idle not yet taken gives way to a start
       if (early_low) begin
@@ -488,12 +497,38 @@ module ol_tx_emit (
     end else if (!link && phase_reg != PH_ABORT) begin
       // link lost between strobes: drain now, error at the next strobe
       phase_next = PH_ABORT;
+      high_next  = high_reg && (phase_reg != PH_SPILL);
       if (phase_reg != PH_SPILL && from_express) begin
         e_drain_next = 1'b1;
       end
       if (phase_reg != PH_SPILL && from_preempt) begin
         p_drain_next = 1'b1;
         dropped      = p_mode_reg;
+      end
+    end
+
+    // data word, at its strobe or late into the stand-in
+    if (load_word) begin
+      out_data_next    = stream[63:0];
+      out_ctrl_next    = stream_ctrl;
+      carry_next       = head_data[63:32];
+      emit_pop         = 1'b1;
+      verify_word_next = verify_word_reg + {2'd0, from_verify};
+      if (split) begin
+        p_held_next = 1'b1;
+      end
+      if (!word_last) begin
+        phase_next = PH_DATA;
+      end else if (end_bytes < WORD_BYTES) begin
+        gap_next   = WORD_BYTES - end_bytes;
+        phase_next = PH_IDLE;
+        frame_done = word_done;
+      end else begin
+        tail_bytes_next = stream[127:64];
+        // four bits wrap, so sixteen bytes leave a full tail of eight
+        tail_count_next = end_bytes[3:0] - TAIL_FULL;
+        tail_done_next  = word_done;
+        phase_next      = PH_SPILL;
       end
     end
 
@@ -584,5 +619,12 @@ module ol_tx_emit (
   assign drop_event = drop_event_reg;
   assign verify_sent = verify_sent_reg;
   assign respond_sent = respond_sent_reg;
+
+  // words taken for the line, and frames ended before their last word
+  assign e_sent = emit_pop && from_express;
+  assign p_sent = emit_pop && from_preempt;
+  assign e_cut = e_drain_next && !e_drain_reg;
+  assign p_cut = p_drain_next && !p_drain_reg;
+  assign p_held = p_held_reg;
 
 endmodule

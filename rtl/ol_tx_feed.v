@@ -10,6 +10,7 @@ module ol_tx_feed #(
     input  [ `OL_DW_W-1:0] s_rd,
     input                  s_rd_ct,
     input  [  LEVEL_W-1:0] s_rd_level,
+    input                  s_rd_soon,
     output                 s_rd_ready,
     input  [          3:0] start_words,
     output                 ct_ok,
@@ -237,12 +238,20 @@ module ol_tx_feed #(
   wire [LEVEL_W:0] words_held = {1'b0, s_rd_level} + {{(LEVEL_W - ADDR_W) {1'b0}}, fifo_level}
       + {{LEVEL_W{1'b0}}, stage_valid_reg} + {{LEVEL_W{1'b0}}, out_valid_reg};
 
+  // A threshold of zero lets a cut-through frame start on the buffer's promise of its start
+  // word, before the word is here. The promise stands only while nothing else is held.
+  reg early_reg;
+  wire feed_empty = !stage_valid_reg && (fifo_level == {(ADDR_W + 1) {1'b0}}) && !out_valid_reg
+      && !pad_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       ct_ok_reg <= 1'b0;
+      early_reg <= 1'b0;
     end else begin
       ct_ok_reg <= (words_held >= {{(LEVEL_W - 3) {1'b0}}, start_words}) || (lasts_reg != 3'd0)
           || (stage_valid_reg && stage_last_reg) || pad_reg;
+      early_reg <= (start_words == 4'd0) && s_rd_soon && !s_rd_valid && feed_empty;
     end
   end
 
@@ -260,7 +269,8 @@ module ol_tx_feed #(
   end
 
   assign s_rd_ready = take_word;
-  assign ct_ok = ct_ok_reg;
+  // with the slice empty, ct_ok is the promise
+  assign ct_ok = out_valid_reg ? ct_ok_reg : early_reg;
   assign known = known_end_reg - out_entry_reg[`OL_TXE_OFF];
   assign m_valid = out_valid_reg;
   assign m_entry = out_entry_reg;

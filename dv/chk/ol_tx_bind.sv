@@ -31,3 +31,28 @@ bind ol_tx ol_tx_chk u_ol_tx_chk (
     .ends_push     (u_pfeed.stage_move && u_pfeed.stage_last_reg),
     .ends_room     (u_pfeed.u_ends.s_ready)
 );
+
+bind ol_frer_rtag ol_frer_rtag_chk u_ol_frer_rtag_chk (
+    .clk    (clk),
+    .rst    (rst),
+    .s_valid(s_valid),
+    .s_word (s_word),
+    .s_op   (s_op),
+    .s_ready(s_ready),
+    .m_valid(m_valid),
+    .m_word (m_word),
+    .m_ready(m_ready),
+    .index  (index_reg),
+    .drain  (drain_reg)
+);
+
+bind ol_tx ol_tx_charge_chk u_ol_tx_charge_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .tx_charge  (tx_charge),
+    .done       ({g_charge[1].done_reg, g_charge[0].done_reg}),
+    .queue_valid({g_charge[1].queue_valid, g_charge[0].queue_valid}),
+    .first_read ({g_charge[1].first_read, g_charge[0].first_read}),
+    .queue_room (queue_room),
+    .owed       ({g_charge[1].owed_reg, g_charge[0].owed_reg})
+);

@@ -74,9 +74,18 @@ module ol_tx_chk (
   assert property (@(posedge clk) disable iff (rst)
       (m_tx_ctrl[4] && m_tx_data[39:32] == 8'hFB) |-> is_start_high);
 
-  // a word is held until taken, except an idle that gives way to a start
+  // a word is held until taken, except an idle that gives way to a start and an error word
+  // standing in for an express data word that comes late
+  wire is_stand_in = (m_tx_data == {{7{8'h07}}, 8'hFE} && m_tx_ctrl == 8'hFF)
+      || (m_tx_data[63:32] == {{3{8'h07}}, 8'hFE} && m_tx_ctrl == 8'hF0);
+  a_stand_in_held_or_data :
+  assert property (@(posedge clk) disable iff (rst) !m_tx_ready && is_stand_in |=> $stable(
+      m_tx_data
+  ) && $stable(
+      m_tx_ctrl
+  ) || m_tx_ctrl[3:0] == 4'h0);
   a_word_held :
-  assert property (@(posedge clk) disable iff (rst) !m_tx_ready && !is_idle |=> $stable(
+  assert property (@(posedge clk) disable iff (rst) !m_tx_ready && !is_idle && !is_stand_in |=> $stable(
       m_tx_data
   ) && $stable(
       m_tx_ctrl

@@ -11,11 +11,20 @@ module tb_ol_tx;
 
   typedef byte unsigned bytes_t[$];
 
+  // word_at holds the cycle, after offered, from which each word may be read; empty means all.
+  // stale fills the last word past the end, as an old cell would, else random bytes do.
+  // late_end closes a frame of whole words with an empty end word, as when its end is learned late.
   typedef struct {
     bytes_t data;
     bit bad;
     bit ct;
     int offered;
+    bit [1:0] op;
+    bit [15:0] seq;
+    bit [5:0] queue;
+    int word_at[$];
+    bytes_t stale;
+    bit late_end;
   } frame_t;
 
   logic clk = 1'b0;
@@ -38,6 +47,8 @@ module tb_ol_tx;
   logic mm_active;
   logic [`OL_MMST_W-1:0] mm_status;
   logic [`OL_TXEV_W-1:0] tx_event;
+  logic [2*`OL_CHG_W-1:0] tx_charge;
+  logic [1:0] rd_soon = 2'b00;
 
   // mac merge configuration fields
   logic mm_tx_en = 1'b0;
@@ -79,13 +90,15 @@ module tb_ol_tx;
       .s_rd         (s_rd),
       .s_rd_desc    (s_rd_desc),
       .s_rd_level   (s_rd_level),
+      .s_rd_soon    (rd_soon),
       .s_rd_ready   (s_rd_ready),
       .cfg_mm       (cfg_mm),
       .mm_verify_rx (mm_verify_rx),
       .mm_respond_rx(mm_respond_rx),
       .mm_active    (mm_active),
       .mm_status    (mm_status),
-      .tx_event     (tx_event)
+      .tx_event     (tx_event),
+      .tx_charge    (tx_charge)
   );
 
   int errors = 0;
@@ -111,6 +124,51 @@ module tb_ol_tx;
     return {data[n-1], data[n-2], data[n-3], data[n-4]};
   endfunction
 
+  // r-tag place: after the vlan tag when bytes 12-13 are its tpid, else after the source address
+  function automatic int rtag_place(const ref bytes_t data);
+    return (data.size() >= 14 && data[12] == 8'h81 && data[13] == 8'h00) ? 16 : 12;
+  endfunction
+
+  function automatic bit carries_rtag(const ref bytes_t data);
+    int at = rtag_place(data);
+    return data.size() >= at + 2 && data[at] == 8'hF1 && data[at+1] == 8'hC1;
+  endfunction
+
+  // frame bytes after editing, before padding and fcs
+  function automatic bytes_t edited(frame_t frame);
+    bytes_t data = frame.data;
+    int at = rtag_place(frame.data);
+    bit carries = carries_rtag(frame.data);
+    byte unsigned tag[6] = '{8'hF1, 8'hC1, 8'h00, 8'h00, frame.seq[15:8], frame.seq[7:0]};
+    if (frame.op == `OL_RTAG_INSERT && carries) begin
+      if (at + 4 < data.size()) data[at+4] = frame.seq[15:8];
+      if (at + 5 < data.size()) data[at+5] = frame.seq[7:0];
+    end else if (frame.op == `OL_RTAG_INSERT) begin
+      for (int i = 5; i >= 0; i--) data.insert(at, tag[i]);
+    end else if (frame.op == `OL_RTAG_REMOVE && carries) begin
+      for (int i = 0; i < 6 && at < data.size(); i++) data.delete(at);
+    end
+    return data;
+  endfunction
+
+  function automatic logic [`OL_DESC_W-1:0] descriptor(frame_t frame);
+    logic [`OL_DESC_W-1:0] desc = '0;
+    desc[`OL_DESC_CT] = frame.ct;
+    desc[`OL_DESC_LEN] = frame.ct ? '0 : `OL_LEN_W'(frame.data.size());
+    desc[`OL_DESC_RTAG_OP] = frame.op;
+    desc[`OL_DESC_SEQ] = frame.seq;
+    desc[`OL_DESC_TAGGED] = rtag_place(frame.data) == 16;
+    desc[`OL_DESC_QUEUE] = frame.queue;
+    return desc;
+  endfunction
+
+  // charge of each frame read, wire bytes and overhead, in read order per channel
+  int charge_expect[2][$];
+  bit [5:0] charge_queue[2][$];
+  // a frame ended before its first word was read is charged ahead of its read
+  bit charge_owed[2] = '{0, 0};
+  int charge_owed_seen = 0;
+
   // read channels
   frame_t queue_in[2][$];
   int offered_at[2][$];
@@ -127,8 +185,15 @@ module tb_ol_tx;
   // inputs change at the falling edge, away from the sampling edge
   always @(negedge clk) begin
     for (int ch = 0; ch < 2; ch++) begin
+      if (took[ch] && position[ch] == 0 && charge_owed[ch]) begin
+        charge_owed[ch] = 0;
+      end else if (took[ch] && position[ch] == 0) begin
+        charge_expect[ch].push_back(expected_bytes(queue_in[ch][0]).size() + `OL_CHG_OVERHEAD);
+        charge_queue[ch].push_back(queue_in[ch][0].queue);
+      end
       if (took[ch]) begin
-        if (position[ch] + 8 >= queue_in[ch][0].data.size()) begin
+        if (position[ch] + 8 >= queue_in[ch][0].data.size()
+            && !(queue_in[ch][0].late_end && position[ch] + 8 == queue_in[ch][0].data.size())) begin
           sent_frames[ch].push_back(queue_in[ch][0]);
           void'(queue_in[ch].pop_front());
           void'(offered_at[ch].pop_front());
@@ -147,17 +212,32 @@ module tb_ol_tx;
         automatic int len = queue_in[ch][0].data.size();
         automatic int left = len - position[ch];
         automatic int count = (left > 8) ? 8 : left;
-        automatic int words = (left + 7) / 8;
+        automatic int words = (left == 0) ? 1 : (left + 7) / 8;
         automatic logic [`OL_DW_W-1:0] word = '0;
-        for (int i = 0; i < count; i++) word[8*i+:8] = queue_in[ch][0].data[position[ch]+i];
+        automatic int ready_words = words;
+        automatic int first_word = position[ch] / 8;
+        // the descriptor is at the channel head before its first word
+        s_rd_desc[`OL_DESC_W*ch+:`OL_DESC_W] = descriptor(queue_in[ch][0]);
+        if (queue_in[ch][0].word_at.size() > 0) begin
+          ready_words = 0;
+          // an empty end word comes with the last full one
+          while (ready_words < words && offered_at[ch][0]
+                 + queue_in[ch][0].word_at[(left == 0) ? first_word - 1 : first_word + ready_words] <= cycle)
+            ready_words++;
+          if (ready_words == 0) continue;
+        end
+        for (int i = 0; i < 8; i++) begin
+          if (i < count) word[8*i+:8] = queue_in[ch][0].data[position[ch]+i];
+          else if (i - count < queue_in[ch][0].stale.size()) word[8*i+:8] = queue_in[ch][0].stale[i-count];
+          else word[8*i+:8] = 8'($urandom);
+        end
         word[`OL_DW_CNT] = count[3:0];
         word[`OL_DW_START] = (position[ch] == 0);
-        word[`OL_DW_END] = (left <= 8);
-        word[`OL_DW_BAD] = (left <= 8) && queue_in[ch][0].bad;
+        word[`OL_DW_END] = (left <= 8) && !(left == 8 && queue_in[ch][0].late_end);
+        word[`OL_DW_BAD] = word[`OL_DW_END] && queue_in[ch][0].bad;
         s_rd_valid[ch] = 1'b1;
         s_rd[`OL_DW_W*ch+:`OL_DW_W] = word;
-        s_rd_desc[`OL_DESC_W*ch+`OL_DESC_CT] = queue_in[ch][0].ct;
-        s_rd_level[LEVEL_W*ch+:LEVEL_W] = (words > 31) ? 5'd31 : words[4:0];
+        s_rd_level[LEVEL_W*ch+:LEVEL_W] = (ready_words > 31) ? 5'd31 : ready_words[4:0];
       end
     end
   end
@@ -233,7 +313,7 @@ module tb_ol_tx;
   endfunction
 
   function automatic bytes_t expected_bytes(frame_t frame);
-    bytes_t bytes = frame.data;
+    bytes_t bytes = edited(frame);
     bit [31:0] fcs;
     while (bytes.size() < 60) bytes.push_back(8'h00);
     fcs = crc32(bytes, 0, bytes.size());
@@ -278,6 +358,10 @@ module tb_ol_tx;
     int smd_index = 6;
     byte unsigned smd;
     bytes_t payload;
+    if (aborted && abort_allowed) begin
+      aborted_seen++;
+      return;
+    end
     if (packet.size() < 8) begin
       fail("packet shorter than its preamble");
       return;
@@ -430,6 +514,54 @@ module tb_ol_tx;
     end
   end
 
+  // charge report: bytes add up per frame to its wire length and the overhead, exactly
+  // one done per frame read, busy from the first byte through done, held only while busy
+  bit charge_exact = 1;
+  int charge_sum[2] = '{0, 0};
+  bit charge_busy[2] = '{0, 0};
+  int charge_done[2] = '{0, 0};
+  int charge_held_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        automatic logic [`OL_CHG_W-1:0] charge = tx_charge[`OL_CHG_W*ch+:`OL_CHG_W];
+        automatic int bytes = charge[`OL_CHG_BYTES];
+        if (bytes != 0 && !charge[`OL_CHG_BUSY]) fail($sformatf("channel %0d bytes charged while not busy", ch));
+        if (charge[`OL_CHG_HELD] && (ch == 0 || !charge[`OL_CHG_BUSY]))
+          fail($sformatf("channel %0d held outside a frame", ch));
+        if (charge[`OL_CHG_HELD]) charge_held_cycles++;
+        if (charge_busy[ch] && !charge[`OL_CHG_BUSY]) fail($sformatf("channel %0d busy ended before done", ch));
+        if (charge[`OL_CHG_BUSY] && !charge_busy[ch] && bytes == 0 && !charge[`OL_CHG_DONE])
+          fail($sformatf("channel %0d busy without a byte", ch));
+        charge_sum[ch] += bytes;
+        charge_busy[ch] = charge[`OL_CHG_BUSY] && !charge[`OL_CHG_DONE];
+        if (charge[`OL_CHG_DONE]) begin
+          if (charge_expect[ch].size() == 0 && (charge_exact || queue_in[ch].size() == 0 || charge_owed[ch])) begin
+            fail($sformatf("channel %0d done without a frame read", ch));
+          end else if (charge_expect[ch].size() == 0) begin
+            charge_owed[ch] = 1;
+            charge_owed_seen++;
+            if (charge_sum[ch] != `OL_CHG_OVERHEAD)
+              fail($sformatf("channel %0d frame not read charged %0d bytes", ch, charge_sum[ch]));
+            if (charge[`OL_CHG_QUEUE] != queue_in[ch][0].queue)
+              fail($sformatf("channel %0d charge for queue %0d, expected %0d", ch, charge[`OL_CHG_QUEUE],
+                             queue_in[ch][0].queue));
+          end else begin
+            automatic int want = charge_expect[ch].pop_front();
+            automatic bit [5:0] queue = charge_queue[ch].pop_front();
+            if (charge_exact ? charge_sum[ch] != want : charge_sum[ch] > want || charge_sum[ch] < `OL_CHG_OVERHEAD)
+              fail($sformatf("channel %0d frame charged %0d bytes, expected %0d", ch, charge_sum[ch], want));
+            if (charge[`OL_CHG_QUEUE] != queue)
+              fail($sformatf("channel %0d charge for queue %0d, expected %0d", ch, charge[`OL_CHG_QUEUE], queue));
+          end
+          charge_sum[ch] = 0;
+          charge_done[ch]++;
+        end
+      end
+    end
+  end
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -443,6 +575,10 @@ module tb_ol_tx;
       if (waited > STALL_LIMIT) $fatal(1, "tb_ol_tx: %s stalled", name);
     end
     wait_cycles(20);
+    for (int ch = 0; ch < 2; ch++) begin
+      if (charge_expect[ch].size() != 0)
+        fail($sformatf("%s: channel %0d has %0d frames read but not charged", name, ch, charge_expect[ch].size()));
+    end
   endtask
 
   task automatic express(int len, bit bad = 0, bit ct = 0, int delay = 0);
@@ -453,6 +589,67 @@ module tb_ol_tx;
   task automatic preemptable(int len, int delay = 0);
     offer(1, len, 0, 0, delay);
     preempt_expect++;
+  endtask
+
+  // a frame with an optional vlan tag and r-tag, cut or grown to len bytes
+  function automatic frame_t tag_frame(int len, bit vlan, bit rtag, bit [1:0] op, bit ct = 0);
+    frame_t frame;
+    for (int i = 0; i < 12; i++) frame.data.push_back(8'($urandom));
+    if (vlan) begin
+      frame.data.push_back(8'h81);
+      frame.data.push_back(8'h00);
+      frame.data.push_back(8'($urandom));
+      frame.data.push_back(8'($urandom));
+    end
+    if (rtag) begin
+      frame.data.push_back(8'hF1);
+      frame.data.push_back(8'hC1);
+      frame.data.push_back(8'h00);
+      frame.data.push_back(8'h00);
+      frame.data.push_back(8'($urandom));
+      frame.data.push_back(8'($urandom));
+    end
+    frame.data.push_back(8'h88);
+    frame.data.push_back(8'hB5);
+    while (frame.data.size() < len) frame.data.push_back(8'($urandom));
+    while (frame.data.size() > len) frame.stale.push_front(frame.data.pop_back());
+    frame.op = op;
+    frame.late_end = 1'($urandom);
+    frame.seq = 16'($urandom);
+    frame.queue = 6'($urandom_range(0, 39));
+    frame.ct = ct;
+    return frame;
+  endfunction
+
+  function automatic bit [1:0] random_op();
+    case ($urandom_range(0, 2))
+      0: return `OL_RTAG_NONE;
+      1: return `OL_RTAG_INSERT;
+      default: return `OL_RTAG_REMOVE;
+    endcase
+  endfunction
+
+  task automatic offer_frame(input int ch, input frame_t frame, input int delay = 0);
+    frame.offered = cycle + delay;
+    queue_in[ch].push_back(frame);
+    offered_at[ch].push_back(cycle + delay);
+    if (ch == 0) express_expect++;
+    else preempt_expect++;
+  endtask
+
+  // A frame still arriving at the port's own rate: word k enters the buffer k word times after
+  // the start word, the start word is read 45 cycles after it entered and every later word at
+  // most 43 cycles after it entered. With latest set every later word comes at that bound.
+  task automatic arriving(ref frame_t frame, input bit latest);
+    int words = (frame.data.size() + 7) / 8;
+    int at = 0;
+    frame.word_at.delete();
+    for (int k = 0; k < words; k++) begin
+      int entered = k * strobe_period / strobe_step;
+      int late = latest ? 43 : $urandom_range(0, 43);
+      if (k > 0 && entered + late - 45 > at) at = entered + late - 45;
+      frame.word_at.push_back(at);
+    end
   endtask
 
   task automatic check_counts(string name);
@@ -467,6 +664,9 @@ module tb_ol_tx;
   endtask
 
   int frags_before;
+  int edit_lengths[] = '{14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 60, 61, 62, 63, 64, 65,
+                         66, 67, 68, 69, 70, 71, 72, 73, 74, 75, 76, 77, 78};
+  int rate_steps[] = '{100, 50, 25, 10};
 
   initial begin
     for (int i = 0; i < `OL_TXEV_W; i++) event_count[i] = 0;
@@ -482,6 +682,26 @@ module tb_ol_tx;
     wait_drained("plain");
     check_counts("plain");
     if (frag_seen != 0) fail("continuation sent with mac merge off");
+
+    // r-tag editing on both channels: every operation on tagged and untagged frames with and
+    // without an r-tag, from the shortest host frames up, and 64-byte frames padded after removal
+    foreach (edit_lengths[i]) begin
+      for (int op = 0; op < 3; op++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          automatic bit vlan = kind[0];
+          automatic bit rtag = kind[1];
+          automatic int len = edit_lengths[i] + (vlan ? 2 : 0);
+          automatic frame_t frame = tag_frame(len, vlan, rtag, 2'(op));
+          offer_frame($urandom_range(0, 1), frame);
+        end
+      end
+    end
+    for (int i = 0; i < 60; i++) begin
+      offer_frame($urandom_range(0, 1), tag_frame($urandom_range(60, 1500), $urandom_range(0, 1),
+                                                  $urandom_range(0, 3) != 0, random_op()));
+    end
+    wait_drained("edit");
+    check_counts("edit");
 
     // verify exchange, answered by the partner
     mm_tx_en <= 1'b1;
@@ -511,6 +731,26 @@ module tb_ol_tx;
     check_counts("preempt");
     if (frag_seen == 0) fail("no continuation sent");
 
+    // preemption of edited frames, the express frames edited too
+    frags_before = frag_seen;
+    for (int minimum = 0; minimum < 2; minimum++) begin
+      int at;
+      at = 0;
+      mm_add_frag = minimum[1:0];
+      for (int i = 0; i < 12; i++) begin
+        offer_frame(1, tag_frame($urandom_range(200, 1500), $urandom_range(0, 1),
+                                 $urandom_range(0, 3) != 0, random_op()));
+      end
+      for (int i = 0; i < 12; i++) begin
+        at += $urandom_range(100, 500);
+        offer_frame(0, tag_frame($urandom_range(60, 300), $urandom_range(0, 1),
+                                 $urandom_range(0, 3) != 0, random_op()), at);
+      end
+      wait_drained("edit preempt");
+    end
+    check_counts("edit preempt");
+    if (frag_seen == frags_before) fail("no edited frame preempted");
+
     // frames too short to split
     mm_add_frag <= 2'd0;
     for (int i = 0; i < 8; i++) begin
@@ -539,6 +779,25 @@ module tb_ol_tx;
     if (fragments_under_hold != 0) fail("preemptable data started under hold");
     if (max_frag_count_seen != 3) fail("fragment count did not reach 3");
 
+    // hold splits frames whose r-tag is removed and inserted, held charge reported
+    begin
+      automatic int held_before = charge_held_cycles;
+      frags_before = frag_seen;
+      offer_frame(1, tag_frame(1500, 1, 1, `OL_RTAG_REMOVE));
+      offer_frame(1, tag_frame(1400, 0, 0, `OL_RTAG_INSERT));
+      wait_cycles(60);
+      for (int i = 0; i < 8; i++) begin
+        mm_hold = 1'b1;
+        wait_cycles(150);
+        mm_hold = 1'b0;
+        wait_cycles(60);
+      end
+      wait_drained("edit hold");
+      check_counts("edit hold");
+      if (frag_seen - frags_before < 6) fail("edited frames not split under hold");
+      if (charge_held_cycles - held_before < 600) fail("held frames not reported held");
+    end
+
     // a respond to the partner's verify goes out
     mm_verify_rx <= 1'b1;
     wait_cycles(1);
@@ -553,6 +812,7 @@ module tb_ol_tx;
     check_counts("stomp");
 
     // a held frame is dropped when mac merge is disabled
+    charge_exact = 0;
     preemptable(1500);
     wait_cycles(60);
     mm_hold <= 1'b1;
@@ -565,6 +825,7 @@ module tb_ol_tx;
     assembly_open = 0;
     if (event_count[`OL_TXEV_MM_DROP] != 1) fail("held frame not counted as dropped");
     if (mm_active) fail("mac merge still active after disable");
+    charge_exact = 1;
     preemptable(400);
     express(100, 0, 0, 30);
     wait_drained("after abort");
@@ -591,6 +852,7 @@ module tb_ol_tx;
     wait_cycles(3000);
     if (!mm_active) fail("mac merge not active after the second verify");
     abort_allowed = 1;
+    charge_exact = 0;
     preemptable(1500);
     wait_cycles(150);
     link_up <= 1'b0;
@@ -616,6 +878,7 @@ module tb_ol_tx;
     preempt_seen++;
     assembly_open = 0;
     abort_allowed = 0;
+    charge_exact = 1;
     if (aborted_seen != 1) fail("held frame sent an error character");
     if (event_count[`OL_TXEV_MM_DROP] != 3) fail("held frame not counted at link down");
     wait_cycles(3000);
@@ -651,12 +914,57 @@ module tb_ol_tx;
     end
     wait_drained("one gigabit");
     check_counts("one gigabit");
+
+    // cut-through frames still arriving at the port's rate, one at a time on an idle port, each
+    // later word as late as the buffer may bring it or at random; removal must not underrun
+    foreach (rate_steps[r]) begin
+      strobe_step = rate_steps[r];
+      for (int i = 0; i < 16; i++) begin
+        automatic frame_t frame = tag_frame($urandom_range(60, (r == 3) ? 200 : 600), $urandom_range(0, 1),
+                                            i % 4 != 3, (i % 3 == 0) ? `OL_RTAG_NONE :
+                                            (i % 3 == 1) ? `OL_RTAG_REMOVE : `OL_RTAG_INSERT, 1);
+        arriving(frame, i % 2 == 0);
+        offer_frame(0, frame, $urandom_range(0, 40));
+        wait_drained("arriving");
+      end
+      check_counts("arriving");
+    end
+
+    // a start on a promise of the buffer that is not kept at 1 Gb/s: the frame underruns before
+    // its first word is read, is charged once, drains, and later charges stay in step
+    begin
+      automatic frame_t frame = tag_frame(200, 1, 1, `OL_RTAG_NONE, 1);
+      cfg_rate = `OL_RATE_1G;
+      strobe_step = 10;
+      wait_cycles(10);
+      abort_allowed = 1;
+      charge_exact = 0;
+      for (int k = 0; k < 25; k++) frame.word_at.push_back(600);
+      offer_frame(0, frame);
+      rd_soon[0] = 1'b1;
+      while (!dut.u_emit.start_taken) @(posedge clk);
+      wait_cycles(100);
+      rd_soon[0] = 1'b0;
+      wait_drained("promise cut");
+      express_seen++;
+      if (aborted_seen != 2) fail("start on a broken promise not ended");
+      if (event_count[`OL_TXEV_UNDERRUN] != 1) fail("broken promise not counted as an underrun");
+      if (charge_owed_seen != 1) fail("frame ended before its read not charged ahead of it");
+      abort_allowed = 0;
+      charge_exact = 1;
+      for (int i = 0; i < 4; i++) offer_frame(0, tag_frame($urandom_range(60, 300), 1, 1, random_op(), i % 2));
+      wait_drained("after promise cut");
+      check_counts("after promise cut");
+      cfg_rate = `OL_RATE_10G;
+    end
     strobe_step = 100;
 
     if (event_count[`OL_TXEV_FRAG] != frag_seen) fail("fragment events differ from continuations");
-    if (event_count[`OL_TXEV_UNDERRUN] != 0) fail("underrun counted");
+    if (event_count[`OL_TXEV_UNDERRUN] != 1) fail("underruns counted beyond the broken promise");
     $display("tb_ol_tx: express %0d, preemptable %0d, continuations %0d, verify %0d, respond %0d",
              express_seen, preempt_seen, frag_seen, verify_seen, respond_seen);
+    $display("tb_ol_tx: charges done express %0d, preemptable %0d, %0d cycles held", charge_done[0],
+             charge_done[1], charge_held_cycles);
     if (errors != 0) $fatal(1, "tb_ol_tx: FAIL, %0d errors", errors);
     $display("tb_ol_tx: PASS");
     $finish;
