@@ -16,51 +16,73 @@ module ol_qm_lrs #(
 
   // One least-recently-served list for both channels. A queue belongs to one
   // channel at a time, so each channel's grant is its least recently served
-  // requester, and one list of pairs serves both. At most one channel is
-  // accepted a cycle. before_reg of pair (i, j), i < j, is set while i
-  // ranks ahead of j.
+  // requester, and one order matrix serves both. At most one channel is
+  // accepted a cycle.
+  //
+  // Only the upper triangle is stored. Row r holds one bit for each column
+  // c > r, set while r ranks ahead of c, and the rows are packed end to end.
+  // Every step works on whole rows, so no column of the matrix is gathered.
   localparam PAIRS = N * (N - 1) / 2;
 
-  function integer pair_index;
-    input integer first;
-    input integer second;
+  function integer row_base;
+    input integer index;
     begin
-      pair_index = first * N - first * (first + 1) / 2 + (second - first - 1);
+      row_base = index * N - index * (index + 1) / 2;
     end
   endfunction
 
   reg     [  PAIRS-1:0] before_reg;
-  wire    [    N*N-1:0] beats;
+  wire    [  PAIRS-1:0] before_next;
+  wire    [    N*N-1:0] ahead_rows;
+  wire    [      N-1:0] exp_behind;
+  wire    [      N-1:0] pre_behind;
+  wire    [      N-1:0] served = exp_accept ? exp_grant : pre_grant;
+  reg     [      N-1:0] exp_passed;
+  reg     [      N-1:0] pre_passed;
   reg     [INDEX_W-1:0] exp_found;
   reg     [INDEX_W-1:0] pre_found;
+  integer               earlier;
   integer               scan;
 
   genvar row;
-  genvar col;
 
-  // pairwise order
   generate
-    for (row = 0; row < N; row = row + 1) begin : g_row
-      for (col = 0; col < N; col = col + 1) begin : g_col
-        if (row < col) begin : g_upper
-          assign beats[row*N+col] = before_reg[pair_index(row, col)];
-        end else if (row > col) begin : g_lower
-          assign beats[row*N+col] = !before_reg[pair_index(col, row)];
-        end else begin : g_self
-          assign beats[row*N+col] = 1'b1;
-        end
-      end
+    for (row = 0; row < N - 1; row = row + 1) begin : g_row
+      localparam BASE = row_base(row);
+      localparam WIDTH = N - 1 - row;
+
+      wire [WIDTH-1:0] ahead = before_reg[BASE+:WIDTH];
+
+      // rows in column order, zero up to the diagonal
+      assign ahead_rows[row*N+:N] = {ahead, {(row + 1) {1'b0}}};
+
+      // a later requester that ranks ahead of this one
+      assign exp_behind[row] = |(exp_req[N-1:row+1] & ~ahead);
+      assign pre_behind[row] = |(pre_req[N-1:row+1] & ~ahead);
+
+      // the served queue moves to the end of the list
+      assign before_next[BASE+:WIDTH] = served[N-1:row+1] | (ahead & {WIDTH{!served[row]}});
     end
   endgenerate
 
-  // grants
-  generate
-    for (row = 0; row < N; row = row + 1) begin : g_grant
-      assign exp_grant[row] = exp_req[row] && &(beats[row*N+:N] | ~exp_req);
-      assign pre_grant[row] = pre_req[row] && &(beats[row*N+:N] | ~pre_req);
-    end
-  endgenerate
+  assign ahead_rows[(N-1)*N+:N] = {N{1'b0}};
+  assign exp_behind[N-1] = 1'b0;
+  assign pre_behind[N-1] = 1'b0;
 
+  // an earlier requester that ranks ahead
+  always @(*) begin
+    exp_passed = {N{1'b0}};
+    pre_passed = {N{1'b0}};
+    for (earlier = 0; earlier < N - 1; earlier = earlier + 1) begin
+      exp_passed = exp_passed | ({N{exp_req[earlier]}} & ahead_rows[earlier*N+:N]);
+      pre_passed = pre_passed | ({N{pre_req[earlier]}} & ahead_rows[earlier*N+:N]);
+    end
+  end
+
+  assign exp_grant = exp_req & ~exp_passed & ~exp_behind;
+  assign pre_grant = pre_req & ~pre_passed & ~pre_behind;
+
+  // grant index
   always @(*) begin
     exp_found = {INDEX_W{1'b0}};
     pre_found = {INDEX_W{1'b0}};
@@ -72,22 +94,6 @@ module ol_qm_lrs #(
 
   assign exp_index = exp_found;
   assign pre_index = pre_found;
-
-  // the served queue moves to the end of the list
-  wire [    N-1:0] served = exp_accept ? exp_grant : pre_grant;
-  wire [PAIRS-1:0] before_next;
-
-  generate
-    for (row = 0; row < N; row = row + 1) begin : g_update_row
-      for (col = row + 1; col < N; col = col + 1) begin : g_update_col
-        assign before_next[pair_index(
-            row, col
-        )] = (before_reg[pair_index(
-            row, col
-        )] && !served[row]) || served[col];
-      end
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
