@@ -24,8 +24,18 @@ module ol_qm (
     input  wire [            `OL_DESC_IDX_W-1:0] cfg_desc_reserve,
     input  wire [  `OL_PORTS*`OL_CELL_CNT_W-1:0] cfg_be_limit,
     output wire [                 `OL_PORTS-1:0] adm_drop_event,
+    output wire [                 `OL_PORTS-1:0] adm_prot_event,
     input  wire [            `OL_LINE_PORTS-1:0] mm_active,
-    input  wire [`OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask
+    input  wire [`OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask,
+    input  wire [     2*`OL_PORTS*`OL_CHG_W-1:0] tx_charge,
+    input  wire                                  shp_cmd_valid,
+    input  wire                                  shp_cmd_write,
+    input  wire [                `OL_PORT_W-1:0] shp_cmd_port,
+    input  wire [                  `OL_SQ_W-1:0] shp_cmd_sq,
+    input  wire [                 `OL_SHP_W-1:0] shp_cmd_cfg,
+    output wire                                  shp_rsp_valid,
+    output wire [                 `OL_SHP_W-1:0] shp_rsp_cfg,
+    output wire [              `OL_CREDIT_W-1:0] shp_rsp_credit
 );
 
   localparam integer PORTS = `OL_PORTS;
@@ -51,6 +61,11 @@ module ol_qm (
   localparam [QUEUE_W-1:0] SQ_BASE = `OL_CLASSES;
   localparam [`OL_PORT_W-1:0] HOST_PORT_ID = `OL_HOST_PORT;
   localparam [CTX_W-1:0] HOST_CTX_ID = `OL_HOST_CTX;
+  localparam integer PORT_W = `OL_PORT_W;
+  localparam integer CHG_W = `OL_CHG_W;
+  localparam integer SQ_W = `OL_SQ_W;
+  localparam integer SHP_W = `OL_SHP_W;
+  localparam integer CREDIT_W = `OL_CREDIT_W;
 
   // end record as kept until its request: head cell, bad, length
   localparam integer END_INFO_W = CELL_W + 1 + LEN_W;
@@ -85,6 +100,41 @@ module ol_qm (
   end
 
   assign init_done = init_done_reg;
+
+  // link state and charge reports, registered where they enter
+  reg [PORTS-1:0] link_reg;
+  reg [2*PORTS*CHG_W-1:0] charge_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      link_reg   <= {PORTS{1'b0}};
+      charge_reg <= {(2 * PORTS * CHG_W) {1'b0}};
+    end else begin
+      link_reg   <= link_map;
+      charge_reg <= tx_charge;
+    end
+  end
+
+  // shaper commands, registered where they enter
+  reg cmd_valid_reg;
+  reg cmd_write_reg;
+  reg [PORT_W-1:0] cmd_port_reg;
+  reg [SQ_W-1:0] cmd_sq_reg;
+  reg [SHP_W-1:0] cmd_cfg_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_valid_reg <= 1'b0;
+    end else begin
+      cmd_valid_reg <= shp_cmd_valid;
+    end
+    if (shp_cmd_valid) begin
+      cmd_write_reg <= shp_cmd_write;
+      cmd_port_reg  <= shp_cmd_port;
+      cmd_sq_reg    <= shp_cmd_sq;
+      cmd_cfg_reg   <= shp_cmd_cfg;
+    end
+  end
 
   // head and end record stages, equal in latency so that the records of one
   // commit are seen together and a head never passes an earlier end
@@ -269,7 +319,7 @@ module ol_qm (
       {1'b0, q_fwd_reg[`OL_CLS_SQ]} + SQ_BASE : {{(QUEUE_W - CLASS_W) {1'b0}}, q_class};
   wire [`OL_PORT_W-1:0] q_src = q_ctx == HOST_CTX_ID ? HOST_PORT_ID : q_ctx[`OL_PORT_W:1];
 
-  wire [PORTS-1:0] q_accept = q_map & link_map & desc_ok & {PORTS{cells_ok_reg}} &
+  wire [PORTS-1:0] q_accept = q_map & link_reg & desc_ok & {PORTS{cells_ok_reg}} &
       ({PORTS{q_hit}} | ({PORTS{be_cells_ok_reg}} & be_port_ok_reg & desc_be_ok));
   wire [PORTS-1:0] q_refuse = q_map & ~q_accept;
   wire [PORTS-1:0] q_pre;
@@ -396,14 +446,17 @@ module ol_qm (
   reg ans_valid_reg;
   reg [`OL_ANS_W-1:0] ans_reg;
   reg [PORTS-1:0] drop_reg;
+  reg [PORTS-1:0] prot_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       ans_valid_reg <= 1'b0;
       drop_reg <= {PORTS{1'b0}};
+      prot_reg <= {PORTS{1'b0}};
     end else begin
       ans_valid_reg <= q_go;
       drop_reg <= q_go ? q_refuse : {PORTS{1'b0}};
+      prot_reg <= q_go && q_hit ? q_refuse : {PORTS{1'b0}};
     end
     if (q_go) begin
       ans_reg <= {q_accept, q_fanout, q_ctx};
@@ -413,6 +466,7 @@ module ol_qm (
   assign m_ans_valid = ans_valid_reg;
   assign m_ans = ans_reg;
   assign adm_drop_event = drop_reg;
+  assign adm_prot_event = prot_reg;
 
   // copies released by a head or an end record
   wire [PORTS-1:0] h_ct_map = h_entry[LIST_CT_LSB+:PORTS];
@@ -447,6 +501,8 @@ module ol_qm (
   wire [PORTS*ENQ_W-1:0] push_record;
   wire [PORTS-1:0] push_request_valid;
   wire [PORTS*ENQ_W-1:0] push_request;
+  wire [PORTS*SHP_W-1:0] port_rsp_cfg;
+  wire [PORTS*CREDIT_W-1:0] port_rsp_credit;
 
   generate
     for (e = 0; e < PORTS; e = e + 1) begin : g_port
@@ -455,10 +511,10 @@ module ol_qm (
       wire by_head = head_takes_list && h_ct_map[e];
       wire by_end = end_takes_list && e_sf_map[e];
       wire [LIST_W-1:0] r_entry = by_head ? h_entry : e_entry;
-      wire [1:0] r_op = r_entry[LIST_RM_LSB+e] ?
-          (r_entry[LIST_RTAG] ? `OL_RTAG_REMOVE : `OL_RTAG_NONE) :
+      // the egress editor looks for the r-tag itself
+      wire [1:0] r_op = r_entry[LIST_RM_LSB+e] ? `OL_RTAG_REMOVE :
           (r_entry[LIST_GEN] ? `OL_RTAG_INSERT : `OL_RTAG_NONE);
-      wire [1:0] q_op = q_rm_map[e] ? (q_rtag ? `OL_RTAG_REMOVE : `OL_RTAG_NONE) :
+      wire [1:0] q_op = q_rm_map[e] ? `OL_RTAG_REMOVE :
           (q_gen ? `OL_RTAG_INSERT : `OL_RTAG_NONE);
 
       wire [DESC_W-1:0] r_desc = {
@@ -501,6 +557,7 @@ module ol_qm (
       end
 
       wire [CELL_W-1:0] resp_head = resp_heads[e*CELL_W+:CELL_W];
+      localparam [PORT_W-1:0] PORT_ID = e;
 
       assign resp_head_bad[e] = ended_bad_reg[resp_head] ||
           (end_valid_reg && end_reg[`OL_END_BAD] && end_reg[`OL_END_CELL] == resp_head);
@@ -522,7 +579,14 @@ module ol_qm (
           .resp_head_bad (resp_head_bad[e]),
           .admit         (q_go && q_accept[e]),
           .free_count    (desc_free[e*CNT_W+:CNT_W]),
-          .link_up       (link_map[e]),
+          .link_up       (link_reg[e]),
+          .charge        (charge_reg[2*e*CHG_W+:2*CHG_W]),
+          .shp_cmd_valid (cmd_valid_reg && cmd_port_reg == PORT_ID),
+          .shp_cmd_write (cmd_write_reg),
+          .shp_cmd_sq    (cmd_sq_reg),
+          .shp_cmd_cfg   (cmd_cfg_reg),
+          .shp_rsp_cfg   (port_rsp_cfg[e*SHP_W+:SHP_W]),
+          .shp_rsp_credit(port_rsp_credit[e*CREDIT_W+:CREDIT_W]),
           .mm_active     (port_mm_active),
           .pre_mask      (port_pre_mask),
           .m_desc_valid  (m_desc_valid[e]),
@@ -532,5 +596,44 @@ module ol_qm (
       );
     end
   endgenerate
+
+  // shaper response, four cycles after its command
+  reg [2:0] rsp_pipe_reg;
+  reg [PORT_W-1:0] rsp_port_1_reg;
+  reg [PORT_W-1:0] rsp_port_2_reg;
+  reg [SHP_W-1:0] rsp_cfg_reg;
+  reg [CREDIT_W-1:0] rsp_credit_reg;
+  reg [SHP_W-1:0] rsp_cfg_pick;
+  reg [CREDIT_W-1:0] rsp_credit_pick;
+  integer port_index;
+
+  always @(*) begin
+    rsp_cfg_pick = {SHP_W{1'b0}};
+    rsp_credit_pick = {CREDIT_W{1'b0}};
+    for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
+      if (rsp_port_2_reg == port_index[PORT_W-1:0]) begin
+        rsp_cfg_pick = port_rsp_cfg[port_index*SHP_W+:SHP_W];
+        rsp_credit_pick = port_rsp_credit[port_index*CREDIT_W+:CREDIT_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_pipe_reg <= 3'b000;
+    end else begin
+      rsp_pipe_reg <= {rsp_pipe_reg[1:0], cmd_valid_reg};
+    end
+    rsp_port_1_reg <= cmd_port_reg;
+    rsp_port_2_reg <= rsp_port_1_reg;
+    if (rsp_pipe_reg[1]) begin
+      rsp_cfg_reg <= rsp_cfg_pick;
+      rsp_credit_reg <= rsp_credit_pick;
+    end
+  end
+
+  assign shp_rsp_valid = rsp_pipe_reg[2];
+  assign shp_rsp_cfg = rsp_cfg_reg;
+  assign shp_rsp_credit = rsp_credit_reg;
 
 endmodule

@@ -13,6 +13,13 @@ module ol_qm_port (
     input  wire                              admit,
     output wire [        `OL_DESC_CNT_W-1:0] free_count,
     input  wire                              link_up,
+    input  wire [           2*`OL_CHG_W-1:0] charge,
+    input  wire                              shp_cmd_valid,
+    input  wire                              shp_cmd_write,
+    input  wire [              `OL_SQ_W-1:0] shp_cmd_sq,
+    input  wire [             `OL_SHP_W-1:0] shp_cmd_cfg,
+    output wire [             `OL_SHP_W-1:0] shp_rsp_cfg,
+    output wire [          `OL_CREDIT_W-1:0] shp_rsp_credit,
     input  wire                              mm_active,
     input  wire [           `OL_CLASSES-1:0] pre_mask,
     output wire                              m_desc_valid,
@@ -182,10 +189,15 @@ module ol_qm_port (
     end
   endgenerate
 
+  // stream shapers; class queues are never shaped
+  wire [SQS-1:0] sq_eligible;
+  wire [QUEUES-1:0] shaper_ok = {sq_eligible, {CLASSES{1'b1}}};
+  wire [QUEUES-1:0] ready_queue = nonempty_reg & shaper_ok;
+
   ol_qm_sel u_sel_exp (
       .clk     (clk),
       .rst     (rst),
-      .eligible(nonempty_reg & ~pre_queue),
+      .eligible(ready_queue & ~pre_queue),
       .sq_class(sq_class_reg),
       .request (exp_request)
   );
@@ -193,7 +205,7 @@ module ol_qm_port (
   ol_qm_sel u_sel_pre (
       .clk     (clk),
       .rst     (rst),
-      .eligible(nonempty_reg & pre_queue),
+      .eligible(ready_queue & pre_queue),
       .sq_class(sq_class_reg),
       .request (pre_request)
   );
@@ -295,6 +307,28 @@ module ol_qm_port (
     resp_desc[`OL_DESC_BAD] || resp_drain,
     resp_desc[`OL_DESC_BAD-1:0]
   };
+
+  // A copy leaving bad is drained, never sent, so its shaper stops waiting
+  // for it here.
+  wire deq_drain = deq_resp && resp_out[`OL_DESC_BAD];
+
+  ol_qm_shaper u_shaper (
+      .clk        (clk),
+      .rst        (rst),
+      .link_up    (link_up),
+      .charge     (charge),
+      .queued     (nonempty_reg[QUEUES-1:CLASSES]),
+      .take_valid (deq_issue_reg),
+      .drain_valid(deq_drain),
+      .deq_hot    (deq_hot_reg[QUEUES-1:CLASSES]),
+      .cmd_valid  (shp_cmd_valid),
+      .cmd_write  (shp_cmd_write),
+      .cmd_sq     (shp_cmd_sq),
+      .cmd_cfg    (shp_cmd_cfg),
+      .rsp_cfg    (shp_rsp_cfg),
+      .rsp_credit (shp_rsp_credit),
+      .eligible   (sq_eligible)
+  );
 
   assign cache_push = deq_resp || refill_resp;
   assign cache_push_index = deq_resp ? deq_addr_reg : list_head_reg;

@@ -14,6 +14,7 @@ bind ol_qm ol_qm_chk u_ol_qm_chk (
     .m_ans_valid       (m_ans_valid),
     .m_ans             (m_ans),
     .adm_drop_event    (adm_drop_event),
+    .adm_prot_event    (adm_prot_event),
     .m_desc_valid      (m_desc_valid),
     .m_desc_pch        (m_desc_pch),
     .m_desc            (m_desc),
@@ -70,6 +71,7 @@ bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
     .pre_grant     (pre_grant),
     .pre_queue     (pre_queue),
     .nonempty_reg  (nonempty_reg),
+    .shaper_ok     (shaper_ok),
     .sq_class_reg  (sq_class_reg),
     .mm_active     (mm_active),
     .pre_mask      (pre_mask),
@@ -87,4 +89,21 @@ bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
     .m_desc_pch    (m_desc_pch),
     .m_desc        (m_desc),
     .m_desc_ready  (m_desc_ready)
+);
+
+bind ol_qm_shaper ol_qm_shaper_chk u_ol_qm_shaper_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .charge     (charge),
+    .queued     (queued),
+    .take_valid (take_valid),
+    .drain_valid(drain_valid),
+    .deq_hot    (deq_hot),
+    .cmd_valid  (cmd_valid),
+    .cmd_write  (cmd_write),
+    .cmd_sq     (cmd_sq),
+    .cmd_cfg    (cmd_cfg),
+    .cfg_all    (cfg_all),
+    .credit_all (credit_all),
+    .eligible   (eligible)
 );

@@ -14,6 +14,7 @@ module ol_qm_chk (
     input logic                                          m_ans_valid,
     input logic [                         `OL_ANS_W-1:0] m_ans,
     input logic [                         `OL_PORTS-1:0] adm_drop_event,
+    input logic [                         `OL_PORTS-1:0] adm_prot_event,
     input logic [                         `OL_PORTS-1:0] m_desc_valid,
     input logic [                         `OL_PORTS-1:0] m_desc_pch,
     input logic [              `OL_PORTS*`OL_DESC_W-1:0] m_desc,
@@ -129,6 +130,17 @@ module ol_qm_chk (
       q_fwd_reg[`OL_CLS_MAP]
   ))) == 0);
 
+  // protected drops are the refused copies of stream table hits
+  a_prot_drops :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      q_go
+  ) |-> adm_prot_event == (adm_drop_event & {`OL_PORTS{$past(
+      q_fwd_reg[`OL_CLS_HIT]
+  )}}));
+
+  a_no_prot_without_answer :
+  assert property (@(posedge clk) disable iff (rst) !m_ans_valid |-> adm_prot_event == 0);
+
   a_no_drop_without_answer :
   assert property (@(posedge clk) disable iff (rst) !m_ans_valid |-> adm_drop_event == 0);
 
@@ -234,8 +246,7 @@ module ol_qm_chk (
     f = book[k];
     r = f.fwd;
     rm = r[`OL_CLS_RM_MAP];
-    op = rm[e] ? (r[`OL_FWD_RTAG] ? `OL_RTAG_REMOVE : `OL_RTAG_NONE) :
-        (r[`OL_CLS_GEN] ? `OL_RTAG_INSERT : `OL_RTAG_NONE);
+    op = rm[e] ? `OL_RTAG_REMOVE : (r[`OL_CLS_GEN] ? `OL_RTAG_INSERT : `OL_RTAG_NONE);
     queue = r[`OL_CLS_SQ_VALID] ? `OL_QUEUE_W'(r[`OL_CLS_SQ]) + `OL_CLASSES :
         `OL_QUEUE_W'(r[`OL_CLS_CLASS]);
     ct = f.ct_map[e] && !f.end_at_dec;

@@ -32,6 +32,7 @@ module ol_qm_port_chk #(
     input logic [ QUEUES-1:0] pre_grant,
     input logic [ QUEUES-1:0] pre_queue,
     input logic [ QUEUES-1:0] nonempty_reg,
+    input logic [ QUEUES-1:0] shaper_ok,
     input logic [   32*3-1:0] sq_class_reg,
     input logic               mm_active,
     input logic [        7:0] pre_mask,
@@ -100,7 +101,8 @@ module ol_qm_port_chk #(
   ));
 
   // strict priority per channel: no eligible queue of the channel, one cycle
-  // earlier, is of a higher class than the granted one
+  // earlier, is of a higher class than the granted one; a shaped queue is
+  // eligible only while its shaper allows it
   logic [32*3-1:0] sq_class_last;
 
   function automatic int class_of(int q);
@@ -111,7 +113,7 @@ module ol_qm_port_chk #(
   logic [QUEUES-1:0] pre_queue_last;
 
   always @(posedge clk) begin
-    nonempty_last  <= nonempty_reg;
+    nonempty_last  <= nonempty_reg & shaper_ok;
     pre_queue_last <= pre_queue;
     sq_class_last  <= sq_class_reg;
     if (!rst && deq_want) begin
@@ -119,25 +121,25 @@ module ol_qm_port_chk #(
       automatic
       logic [QUEUES-1:0]
       pool = nonempty_last & (deq_exp ? ~pre_queue_last : pre_queue_last);
-      for (int g = 0; g < QUEUES; g++) begin
-        if (grant[g]) begin
-          for (int q = 0; q < QUEUES; q++) begin
-            a_strict_priority :
-            assert (!pool[q] || class_of(q) <= class_of(g))
-            else
-              $error(
-                  "ol_qm_port: %s grant of queue %0d (class %0d) passes queue %0d (class %0d)",
-                  deq_exp ? "express" : "preemptable",
-                  g,
-                  class_of(
-                      g
-                  ),
-                  q,
-                  class_of(
-                      q
-                  )
-              );
-          end
+      automatic int granted = -1;
+      for (int g = 0; g < QUEUES; g++) if (grant[g]) granted = g;
+      if (granted >= 0) begin
+        for (int q = 0; q < QUEUES; q++) begin
+          a_strict_priority :
+          assert (!pool[q] || class_of(q) <= class_of(granted))
+          else
+            $error(
+                "ol_qm_port: %s grant of queue %0d (class %0d) passes queue %0d (class %0d)",
+                deq_exp ? "express" : "preemptable",
+                granted,
+                class_of(
+                    granted
+                ),
+                q,
+                class_of(
+                    q
+                )
+            );
         end
       end
     end
@@ -145,6 +147,10 @@ module ol_qm_port_chk #(
 
   a_no_valid_in_reset :
   assert property (@(posedge clk) rst |=> !m_desc_valid);
+
+  // class queues are never shaped
+  a_class_queues_unshaped :
+  assert property (@(posedge clk) disable iff (rst) &shaper_ok[7:0]);
 
   // least recently served first, one order for both channels; at reset the
   // lower queue number counts as served earlier
@@ -160,22 +166,22 @@ module ol_qm_port_chk #(
       if (deq_want) begin
         automatic logic [QUEUES-1:0] grant = deq_exp ? exp_grant : pre_grant;
         automatic logic [QUEUES-1:0] asked = deq_exp ? exp_request : pre_request;
-        for (int g = 0; g < QUEUES; g++) begin
-          if (grant[g]) begin
-            for (int q = 0; q < QUEUES; q++) begin
-              a_least_recent :
-              assert (q == g || !asked[q] || served_at[q] > served_at[g])
-              else
-                $error(
-                    "ol_qm_port: queue %0d served at %0d passes queue %0d served at %0d",
-                    g,
-                    served_at[g],
-                    q,
-                    served_at[q]
-                );
-            end
-            served_at[g] = now_cycle;
+        automatic int granted = -1;
+        for (int g = 0; g < QUEUES; g++) if (grant[g]) granted = g;
+        if (granted >= 0) begin
+          for (int q = 0; q < QUEUES; q++) begin
+            a_least_recent :
+            assert (q == granted || !asked[q] || served_at[q] > served_at[granted])
+            else
+              $error(
+                  "ol_qm_port: queue %0d served at %0d passes queue %0d served at %0d",
+                  granted,
+                  served_at[granted],
+                  q,
+                  served_at[q]
+              );
           end
+          served_at[granted] = now_cycle;
         end
       end
     end

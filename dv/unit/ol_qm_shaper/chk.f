@@ -1,0 +1,2 @@
+dv/chk/ol_qm_shaper_chk.sv
+dv/chk/ol_qm_bind.sv

@@ -1,0 +1,239 @@
+`include "ol_defs.vh"
+
+module ol_qm_shaper (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    link_up,
+    input  wire [ 2*`OL_CHG_W-1:0] charge,
+    input  wire [     `OL_SQS-1:0] queued,
+    input  wire                    take_valid,
+    input  wire                    drain_valid,
+    input  wire [     `OL_SQS-1:0] deq_hot,
+    input  wire                    cmd_valid,
+    input  wire                    cmd_write,
+    input  wire [    `OL_SQ_W-1:0] cmd_sq,
+    input  wire [   `OL_SHP_W-1:0] cmd_cfg,
+    output wire [   `OL_SHP_W-1:0] rsp_cfg,
+    output wire [`OL_CREDIT_W-1:0] rsp_credit,
+    output wire [     `OL_SQS-1:0] eligible
+);
+
+  localparam integer SQS = `OL_SQS;
+  localparam integer SQ_W = `OL_SQ_W;
+  localparam integer CHG_W = `OL_CHG_W;
+  localparam integer SHP_W = `OL_SHP_W;
+  localparam integer CREDIT_W = `OL_CREDIT_W;
+  localparam integer FRAC = `OL_CREDIT_FRAC;
+  localparam integer BYTES_W = `OL_CHG_BYTES_W;
+  localparam integer QUEUE_W = `OL_QUEUE_W;
+  localparam integer SLOPE_W = 32;
+  localparam integer DELTA_W = CREDIT_W + 2;
+  localparam integer SUM_W = CREDIT_W + 3;
+  localparam integer LOW_W = 12;
+  localparam integer MID_W = 12;
+  localparam integer HIGH_W = SUM_W - LOW_W - MID_W;
+  localparam integer HIGH_LSB = LOW_W + MID_W;
+  localparam integer OUTSTANDING_W = 5;
+  localparam [QUEUE_W-1:0] SQ_BASE = `OL_CLASSES;
+
+  genvar sq;
+
+  // The credit loop adds in three parts, the upper two for both carries,
+  // because a plain 35-bit adder does not close at the clock.
+  function [SUM_W-1:0] split_add;
+    input [SUM_W-1:0] first;
+    input [SUM_W-1:0] second;
+    reg [LOW_W:0] low;
+    reg [MID_W:0] mid_plain;
+    reg [MID_W:0] mid_carry;
+    reg [MID_W:0] mid;
+    reg [HIGH_W-1:0] high_plain;
+    reg [HIGH_W-1:0] high_carry;
+    begin
+      low = {1'b0, first[LOW_W-1:0]} + {1'b0, second[LOW_W-1:0]};
+      mid_plain = {1'b0, first[HIGH_LSB-1:LOW_W]} + {1'b0, second[HIGH_LSB-1:LOW_W]};
+      mid_carry = {1'b0, first[HIGH_LSB-1:LOW_W]} + {1'b0, second[HIGH_LSB-1:LOW_W]} +
+          {{MID_W{1'b0}}, 1'b1};
+      high_plain = first[SUM_W-1:HIGH_LSB] + second[SUM_W-1:HIGH_LSB];
+      high_carry = first[SUM_W-1:HIGH_LSB] + second[SUM_W-1:HIGH_LSB] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      mid = low[LOW_W] ? mid_carry : mid_plain;
+      split_add = {mid[MID_W] ? high_carry : high_plain, mid[MID_W-1:0], low[LOW_W-1:0]};
+    end
+  endfunction
+
+  // three operands and a carry in, reduced to two
+  function [2*SUM_W-1:0] carry_save;
+    input [SUM_W-1:0] first;
+    input [SUM_W-1:0] second;
+    input [SUM_W-1:0] third;
+    input carry_in;
+    reg [SUM_W-2:0] majority;
+    begin
+      majority = (first[SUM_W-2:0] & second[SUM_W-2:0]) | (first[SUM_W-2:0] & third[SUM_W-2:0]) |
+          (second[SUM_W-2:0] & third[SUM_W-2:0]);
+      carry_save = {majority, carry_in, first ^ second ^ third};
+    end
+  endfunction
+
+  // charge reports, express then preemptable
+  wire [CHG_W-1:0] report_exp = charge[0+:CHG_W];
+  wire [CHG_W-1:0] report_pre = charge[CHG_W+:CHG_W];
+
+  // commands
+  wire [SQS-1:0] cmd_hot;
+  wire cmd_writes = cmd_valid && cmd_write;
+
+  generate
+    for (sq = 0; sq < SQS; sq = sq + 1) begin : g_cmd_hot
+      localparam [SQ_W-1:0] SQ_ID = sq;
+      assign cmd_hot[sq] = cmd_sq == SQ_ID;
+    end
+  endgenerate
+
+  // parameters and credit of every stream queue, for the read port
+  wire [SQS*SHP_W-1:0] cfg_all;
+  wire [SQS*CREDIT_W-1:0] credit_all;
+
+  generate
+    for (sq = 0; sq < SQS; sq = sq + 1) begin : g_sq
+      localparam [QUEUE_W-1:0] QUEUE_ID = SQ_BASE + sq;
+
+      reg [SHP_W-1:0] cfg_reg;
+      reg signed [CREDIT_W-1:0] credit_reg;
+      reg [OUTSTANDING_W-1:0] outstanding_reg;
+      reg signed [DELTA_W-1:0] delta_reg;
+      reg idle_reg;
+      reg done_reg;
+      reg eligible_reg;
+
+      wire write_here = cmd_writes && cmd_hot[sq];
+      wire enabling = write_here && cmd_cfg[`OL_SHP_EN];
+      wire enable = cfg_reg[`OL_SHP_EN];
+      wire signed [CREDIT_W-1:0] hi = cfg_reg[`OL_SHP_HI];
+      wire signed [CREDIT_W-1:0] lo = cfg_reg[`OL_SHP_LO];
+
+      // reports naming this queue
+      wire hit_exp = report_exp[`OL_CHG_QUEUE] == QUEUE_ID;
+      wire hit_pre = report_pre[`OL_CHG_QUEUE] == QUEUE_ID;
+      wire held_exp = hit_exp && report_exp[`OL_CHG_BUSY] && report_exp[`OL_CHG_HELD];
+      wire held_pre = hit_pre && report_pre[`OL_CHG_BUSY] && report_pre[`OL_CHG_HELD];
+      wire [1:0] done = {hit_pre && report_pre[`OL_CHG_DONE], hit_exp && report_exp[`OL_CHG_DONE]};
+      wire [BYTES_W-1:0] bytes_exp = hit_exp ? report_exp[`OL_CHG_BYTES] : {BYTES_W{1'b0}};
+      wire [BYTES_W-1:0] bytes_pre = hit_pre ? report_pre[`OL_CHG_BYTES] : {BYTES_W{1'b0}};
+      wire [BYTES_W:0] bytes = {1'b0, bytes_exp} + {1'b0, bytes_pre};
+
+      // delta of the cycle; a slope written in this cycle is used at once
+      wire [SLOPE_W-1:0] slope = write_here ? cmd_cfg[`OL_SHP_SLOPE] : cfg_reg[`OL_SHP_SLOPE];
+      wire backlogged = queued[sq] || outstanding_reg != {OUTSTANDING_W{1'b0}};
+      wire stalled = !link_up || held_exp || held_pre;
+      wire [DELTA_W-1:0] rise = stalled ? {DELTA_W{1'b0}} : {{(DELTA_W - SLOPE_W) {1'b0}}, slope};
+      wire [DELTA_W-1:0] cost = {{(DELTA_W - BYTES_W - 1 - FRAC) {1'b0}}, bytes, {FRAC{1'b0}}};
+
+      always @(posedge clk) begin
+        delta_reg <= rise - cost;
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          idle_reg <= 1'b0;
+          done_reg <= 1'b0;
+        end else begin
+          idle_reg <= !backlogged && !stalled;
+          done_reg <= |done;
+        end
+      end
+
+      // One add and two compares against the limits, in parallel. An idle
+      // queue is never charged, so its sum is the credit plus the slope, and
+      // zero stands in for hiCredit: a positive sum means positive credit or
+      // a rise past zero.
+      wire signed [CREDIT_W-1:0] upper = idle_reg ? {CREDIT_W{1'b0}} : hi;
+      wire signed [SUM_W-1:0] credit_wide = {
+        {(SUM_W - CREDIT_W) {credit_reg[CREDIT_W-1]}}, credit_reg
+      };
+      wire signed [SUM_W-1:0] delta_wide = {{(SUM_W - DELTA_W) {delta_reg[DELTA_W-1]}}, delta_reg};
+      wire signed [SUM_W-1:0] upper_wide = {{(SUM_W - CREDIT_W) {upper[CREDIT_W-1]}}, upper};
+      wire signed [SUM_W-1:0] lo_wide = {{(SUM_W - CREDIT_W) {lo[CREDIT_W-1]}}, lo};
+      wire [2*SUM_W-1:0] over_parts = carry_save(credit_wide, delta_wide, ~upper_wide, 1'b0);
+      wire [2*SUM_W-1:0] under_parts = carry_save(credit_wide, delta_wide, ~lo_wide, 1'b1);
+      wire [SUM_W-1:0] sum = split_add(credit_wide, delta_wide);
+      wire [SUM_W-1:0] over = split_add(over_parts[SUM_W-1:0], over_parts[2*SUM_W-1:SUM_W]);
+      wire [SUM_W-1:0] under = split_add(under_parts[SUM_W-1:0], under_parts[2*SUM_W-1:SUM_W]);
+      wire above = !over[SUM_W-1];
+      wire below = under[SUM_W-1];
+
+      reg signed [CREDIT_W-1:0] credit_next;
+
+      always @(*) begin
+        if (!enable) begin
+          credit_next = {CREDIT_W{1'b0}};
+        end else if (above) begin
+          credit_next = upper;
+        end else if (below) begin
+          credit_next = lo;
+        end else begin
+          credit_next = sum[CREDIT_W-1:0];
+        end
+      end
+
+      // frames taken and not yet done
+      wire [OUTSTANDING_W-1:0] taken = {{(OUTSTANDING_W - 1) {1'b0}}, take_valid && deq_hot[sq]};
+      wire [OUTSTANDING_W-1:0] drained = {{(OUTSTANDING_W - 1) {1'b0}}, drain_valid && deq_hot[sq]};
+      wire [OUTSTANDING_W-1:0] finished = {
+        {(OUTSTANDING_W - 2) {1'b0}}, done[1] && done[0], done[1] ^ done[0]
+      };
+
+      // The final charge of a frame reaches the credit one cycle after its
+      // count drops, so done_reg keeps the queue ineligible for that cycle.
+      wire ready = credit_reg >= 0 && outstanding_reg == {OUTSTANDING_W{1'b0}} && !done_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          cfg_reg <= {SHP_W{1'b0}};
+          credit_reg <= {CREDIT_W{1'b0}};
+          outstanding_reg <= {OUTSTANDING_W{1'b0}};
+          eligible_reg <= 1'b0;
+        end else begin
+          if (write_here) begin
+            cfg_reg <= cmd_cfg;
+          end
+          credit_reg <= credit_next;
+          outstanding_reg <= outstanding_reg + taken - drained - finished;
+          eligible_reg <= !enabling && (!enable || ready);
+        end
+      end
+
+      // A selection sees eligibility a cycle late, so a write that enables
+      // the shaper withdraws it at once and keeps an outstanding frame of
+      // the unshaped queue from passing the new rule.
+      assign eligible[sq] = eligible_reg && !enabling;
+      assign cfg_all[sq*SHP_W+:SHP_W] = cfg_reg;
+      assign credit_all[sq*CREDIT_W+:CREDIT_W] = credit_reg;
+    end
+  endgenerate
+
+  // read port
+  reg [SQ_W-1:0] read_sq_reg;
+  reg read_valid_reg;
+  reg [SHP_W-1:0] rsp_cfg_reg;
+  reg [CREDIT_W-1:0] rsp_credit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= cmd_valid;
+    end
+    if (cmd_valid) begin
+      read_sq_reg <= cmd_sq;
+    end
+    if (read_valid_reg) begin
+      rsp_cfg_reg <= cfg_all[read_sq_reg*SHP_W+:SHP_W];
+      rsp_credit_reg <= credit_all[read_sq_reg*CREDIT_W+:CREDIT_W];
+    end
+  end
+
+  assign rsp_cfg = rsp_cfg_reg;
+  assign rsp_credit = rsp_credit_reg;
+
+endmodule
