@@ -23,7 +23,9 @@ rtl/ol_cls_learn.v
 rtl/ol_cls_penc.v
 rtl/ol_cls_stream.v
 rtl/ol_csr.v
+rtl/ol_csr_cbs.v
 rtl/ol_csr_counters.v
+rtl/ol_csr_frer.v
 rtl/ol_csr_host_in.v
 rtl/ol_csr_host_out.v
 rtl/ol_csr_mm.v
@@ -32,11 +34,13 @@ rtl/ol_frer.v
 rtl/ol_frer_count.v
 rtl/ol_frer_decide.v
 rtl/ol_frer_queue.v
+rtl/ol_frer_rtag.v
 rtl/ol_frer_vector.v
 rtl/ol_qm.v
 rtl/ol_qm_lrs.v
 rtl/ol_qm_port.v
 rtl/ol_qm_sel.v
+rtl/ol_qm_shaper.v
 rtl/ol_rx.v
 rtl/ol_rx_dec.v
 rtl/ol_rx_hold.v

@@ -125,9 +125,11 @@ module ol_switch (
   wire [CHANNELS*`OL_DESC_W-1:0] rd_desc;
   wire [  CHANNELS*LEVEL_W-1:0] rd_level;
   wire [         CHANNELS-1:0] rd_ready;
+  wire [         CHANNELS-1:0] rd_soon;
 
   // events
   wire [LINE_PORTS*`OL_TXEV_W-1:0] tx_event;
+  wire [2*`OL_PORTS*`OL_CHG_W-1:0] tx_charge;
   wire [LINE_PORTS*`OL_MMST_W-1:0] mm_status;
   wire [LINE_PORTS*`OL_MMCFG_W-1:0] cfg_mm;
   wire [LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask;
@@ -158,6 +160,25 @@ module ol_switch (
   wire [`OL_FDB_RES_W-1:0] fdb_rsp_result;
   wire [ `OL_PORT_W-1:0] fdb_rsp_port;
   wire                   fdb_rsp_static;
+
+  // stream recovery counters and interrupt causes
+  wire                    frer_cnt_req_valid;
+  wire                    frer_cnt_req_ready;
+  wire [`OL_STREAM_W-1:0] frer_cnt_req_stream;
+  wire                    frer_cnt_rsp_valid;
+  wire [ `OL_FRCNT_W-1:0] frer_cnt_rsp_data;
+  wire [             1:0] frer_irq_event;
+
+  // shaper commands and protected admission drops
+  wire                     shp_cmd_valid;
+  wire                     shp_cmd_write;
+  wire [   `OL_PORT_W-1:0] shp_cmd_port;
+  wire [     `OL_SQ_W-1:0] shp_cmd_sq;
+  wire [    `OL_SHP_W-1:0] shp_cmd_cfg;
+  wire                     shp_rsp_valid;
+  wire [    `OL_SHP_W-1:0] shp_rsp_cfg;
+  wire [ `OL_CREDIT_W-1:0] shp_rsp_credit;
+  wire [        PORTS-1:0] adm_prot_event;
 
   // line ports
   genvar p;
@@ -211,12 +232,14 @@ module ol_switch (
           .s_rd_desc    (rd_desc[2*`OL_DESC_W*p+:2*`OL_DESC_W]),
           .s_rd_level   (rd_level[2*LEVEL_W*p+:2*LEVEL_W]),
           .s_rd_ready   (rd_ready[2*p+:2]),
+          .s_rd_soon    (rd_soon[2*p+:2]),
           .cfg_mm       (cfg_mm[`OL_MMCFG_W*p+:`OL_MMCFG_W]),
           .mm_verify_rx (mm_verify_rx[p]),
           .mm_respond_rx(mm_respond_rx[p]),
           .mm_active    (mm_active[p]),
           .mm_status    (mm_status[`OL_MMST_W*p+:`OL_MMST_W]),
-          .tx_event     (tx_event[`OL_TXEV_W*p+:`OL_TXEV_W])
+          .tx_event     (tx_event[`OL_TXEV_W*p+:`OL_TXEV_W]),
+          .tx_charge    (tx_charge[2*`OL_CHG_W*p+:2*`OL_CHG_W])
       );
     end
   endgenerate
@@ -243,6 +266,7 @@ module ol_switch (
       .m_rd_desc   (rd_desc),
       .m_rd_level  (rd_level),
       .m_rd_ready  (rd_ready),
+      .m_rd_soon   (rd_soon),
       .free_cells  (free_cells),
       .port_cells  (port_cells)
   );
@@ -309,11 +333,12 @@ module ol_switch (
       .st_cmd_write(st_cmd_write),
       .st_cmd_index(st_cmd_index),
       .st_cmd_cfg  (st_cmd_cfg),
-      .s_cnt_valid (1'b0),
-      .s_cnt_ready (),
-      .s_cnt_stream({`OL_STREAM_W{1'b0}}),
-      .m_cnt_valid (),
-      .m_cnt_data  ()
+      .s_cnt_valid (frer_cnt_req_valid),
+      .s_cnt_ready (frer_cnt_req_ready),
+      .s_cnt_stream(frer_cnt_req_stream),
+      .m_cnt_valid (frer_cnt_rsp_valid),
+      .m_cnt_data  (frer_cnt_rsp_data),
+      .frer_irq_event(frer_irq_event)
   );
 
   ol_qm u_qm (
@@ -341,7 +366,17 @@ module ol_switch (
       .cfg_be_limit    (cfg_be_limit),
       .adm_drop_event  (adm_drop_event),
       .mm_active       (mm_active),
-      .cfg_pre_mask    (cfg_pre_mask)
+      .cfg_pre_mask    (cfg_pre_mask),
+      .adm_prot_event  (adm_prot_event),
+      .tx_charge       (tx_charge),
+      .shp_cmd_valid   (shp_cmd_valid),
+      .shp_cmd_write   (shp_cmd_write),
+      .shp_cmd_port    (shp_cmd_port),
+      .shp_cmd_sq      (shp_cmd_sq),
+      .shp_cmd_cfg     (shp_cmd_cfg),
+      .shp_rsp_valid   (shp_rsp_valid),
+      .shp_rsp_cfg     (shp_rsp_cfg),
+      .shp_rsp_credit  (shp_rsp_credit)
   );
 
   ol_csr u_csr (
@@ -395,6 +430,7 @@ module ol_switch (
       .s_rd             (rd[2*`OL_DW_W*`OL_HOST_PORT+:2*`OL_DW_W]),
       .s_rd_desc        (rd_desc[2*`OL_DESC_W*`OL_HOST_PORT+:2*`OL_DESC_W]),
       .s_rd_ready       (rd_ready[2*`OL_HOST_PORT+:2]),
+      .tx_charge        (tx_charge[2*`OL_CHG_W*`OL_HOST_PORT+:2*`OL_CHG_W]),
       .link_up          (link_up),
       .free_cells       (free_cells),
       .rx_event         (rx_event[`OL_RXEV_W*LINE_PORTS-1:0]),
@@ -437,7 +473,22 @@ module ol_switch (
       .fdb_rsp_valid    (fdb_rsp_valid),
       .fdb_rsp_result   (fdb_rsp_result),
       .fdb_rsp_port     (fdb_rsp_port),
-      .fdb_rsp_static   (fdb_rsp_static)
+      .fdb_rsp_static   (fdb_rsp_static),
+      .frer_irq_event   (frer_irq_event),
+      .m_cnt_valid      (frer_cnt_req_valid),
+      .m_cnt_ready      (frer_cnt_req_ready),
+      .m_cnt_stream     (frer_cnt_req_stream),
+      .s_cnt_valid      (frer_cnt_rsp_valid),
+      .s_cnt_data       (frer_cnt_rsp_data),
+      .adm_prot_event   (adm_prot_event),
+      .shp_cmd_valid    (shp_cmd_valid),
+      .shp_cmd_write    (shp_cmd_write),
+      .shp_cmd_port     (shp_cmd_port),
+      .shp_cmd_sq       (shp_cmd_sq),
+      .shp_cmd_cfg      (shp_cmd_cfg),
+      .shp_rsp_valid    (shp_rsp_valid),
+      .shp_rsp_cfg      (shp_rsp_cfg),
+      .shp_rsp_credit   (shp_rsp_credit)
   );
 
 endmodule

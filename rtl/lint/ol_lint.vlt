@@ -11,13 +11,17 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_switch.v" -match "*'cfg_pvid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_switch.v" -match "*'cfg_rx_en'*"
 // the host deframer never starts a frame early, so it needs no FIFO level
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_switch.v" -match "*'rd_level'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_switch.v" -match "*'rd_soon'*"
 
 // the host port has no preemptable channel
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_csr_host_out.v" -match "*'s_rd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_csr_host_out.v" -match "*'s_rd_valid'*"
-// descriptor fields other than the cut-through flag are for the r-tag editor, not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx.v" -match "*'s_rd_desc'*"
-// the host deframer uses only the source port of the descriptor
+// head, context, fanout, length and source of a descriptor are for the buffer and the host port
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx.v" -match "*'e_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx.v" -match "*'p_desc'*"
+// the queue fifos of the charge report hold back a channel when full, so no level is read
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ol_tx.v" -match "*'level'*"
+// the host deframer uses only the source port and the queue of the descriptor
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_csr_host_out.v" -match "*'s_rd_desc'*"
 // the ingress context bit has no meaning at egress
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_feed.v" -match "*'s_rd'*"
@@ -49,6 +53,8 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/ol_qm.v" -match "*'level'*"
 // head and end lists are fed by strobes that cannot be refused; overflow is asserted instead
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_qm.v" -match "*'end_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_qm.v" -match "*'head_ready'*"
+// a shaper takes its sum only between the limits, where the upper bits are the sign
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_qm_shaper.v" -match "*'sum'*"
 
 // classification uses DA and VID only; the SA goes to learning by the learn record
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_cls.v" -match "*'hdr1'*"
