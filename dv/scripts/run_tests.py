@@ -39,6 +39,16 @@ def read_list(path):
     return tests
 
 
+def label_of(names, name, seed, extra):
+    """Name of a run: the test, with its case file or, if the test is listed more than once, its seed."""
+    cases = [Path(p.split("=", 1)[1]).stem for p in extra if p.startswith("+case=")]
+    if cases:
+        return f"{name}_{cases[0]}"
+    if names.count(name) > 1:
+        return f"{name}.{seed}"
+    return name
+
+
 def read_known(path):
     known = {}
     if path.exists():
@@ -101,8 +111,8 @@ def run_unit(args, build, name, seed, top, lists):
     return f"unit_{name}", seed, reasons, time.time() - start, log
 
 
-def build_one(args, top, folder, files):
-    command = args.build_cmd.format(flist=files, top=top, build=folder, jobs=args.build_jobs, flags=args.vl_flags)
+def build_one(args, top, folder, files, jobs):
+    command = args.build_cmd.format(flist=files, top=top, build=folder, jobs=jobs, flags=args.vl_flags)
     print(f"build: {command}", flush=True)
     start = time.time()
     with (folder / "build.log").open("w") as out:
@@ -168,6 +178,13 @@ def run_one(args, build, flist, name, seed, extra, folder):
         if check.returncode != 0:
             last = (check.stdout + check.stderr).strip().splitlines()
             reasons.append("mPacket check failed" + (f": {last[-1]}" if last else ""))
+    tsn = ROOT / "dv" / "scripts" / "check_tsn.py"
+    if not reasons and (folder / "tsn_expect.txt").exists():
+        check = subprocess.run([sys.executable, str(tsn), str(folder)], cwd=ROOT, capture_output=True, text=True)
+        (folder / "check_tsn.log").write_text(check.stdout + check.stderr)
+        if check.returncode != 0:
+            last = (check.stdout + check.stderr).strip().splitlines()
+            reasons.append("stream capture check failed" + (f": {last[-1]}" if last else ""))
     return name, seed, reasons, seconds, log
 
 
@@ -185,7 +202,8 @@ def main():
                         help="known failing list, 'test reason' a line (dv/tests/known_failing.txt unless given)")
     parser.add_argument("--units", default="dv/tests/units.txt", type=Path, help="unit testbench list")
     parser.add_argument("--out", default="build/dv", type=Path, help="build and capture folder")
-    parser.add_argument("--only", action="append", help="run only these tests")
+    parser.add_argument("--only", action="append",
+                        help="run only these tests, by name or by run name (random.101, replay_b2b_64, unit_crc)")
     parser.add_argument("--jobs", "-j", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
     parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 1, help="compile jobs of one build")
@@ -194,6 +212,7 @@ def main():
     parser.add_argument("--prebuilt", action="store_true", help="run the binaries of an earlier build in --out")
     parser.add_argument("--no-units", action="store_true", help="leave out the unit benches")
     args = parser.parse_args()
+    started = time.time()
 
     if args.sim == "verilator":
         args.sim_cmd = args.sim_cmd or VERILATOR_RUN
@@ -205,8 +224,10 @@ def main():
 
     os.chdir(ROOT)
     tests = read_list(ROOT / args.list)
+    names = [t[0] for t in tests]
+    labels = [label_of(names, *t) for t in tests]
     if args.only:
-        tests = [t for t in tests if t[0] in args.only]
+        tests = [t for t, label in zip(tests, labels) if t[0] in args.only or label in args.only]
     if not tests and not (args.only and any(o.startswith("unit_") for o in args.only)):
         sys.exit("no test selected")
     known = {}
@@ -228,9 +249,17 @@ def main():
         if args.sim == "verilator" and top not in [b[0] for b in builds]:
             folder = unit_build_folder(build, top)
             builds.append((top, folder, write_flist(folder, [ROOT / item for item in lists])))
+    # The top level takes every compile job but one, and the unit benches
+    # take turns on that one, so a run never uses more than --build-jobs.
     if args.build_cmd:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(builds))) as pool:
-            done = list(pool.map(lambda b: build_one(args, *b), builds))
+        top_builds = builds[:1] if tests else []
+        unit_builds = builds[len(top_builds):]
+        top_jobs = max(1, args.build_jobs - 1) if unit_builds else args.build_jobs
+        unit_jobs = 1 if top_builds else args.build_jobs
+        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+            top_done = pool.submit(lambda: [build_one(args, *b, top_jobs) for b in top_builds])
+            unit_done = pool.submit(lambda: [build_one(args, *b, unit_jobs) for b in unit_builds])
+            done = top_done.result() + unit_done.result()
         if not all(done):
             print(f"0 passed, {len(tests) + len(units)} failed")
             return 1
@@ -245,10 +274,7 @@ def main():
         for name, seed, top, lists in units:
             jobs.append((f"unit_{name}", pool.submit(run_unit, args, build, name, seed, top, lists)))
         for name, seed, extra in tests:
-            cases = [Path(p.split("=", 1)[1]).stem for p in extra if p.startswith("+case=")]
-            label = f"{name}_{cases[0]}" if cases else name
-            if [t[0] for t in tests].count(name) > 1 and not cases:
-                label = f"{name}.{seed}"
+            label = label_of(names, name, seed, extra)
             folder = build / "out" / label
             jobs.append((label, pool.submit(run_one, args, build, flist, name, seed, extra, folder)))
         results = [(label,) + job.result()[1:] for label, job in jobs]
@@ -267,6 +293,7 @@ def main():
             print(f"FAIL  {name} seed {seed}: {'; '.join(reasons)}, log {log}")
     if known_count:
         print(f"{known_count} known failing")
+    print(f"build and runs took {time.time() - started:.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

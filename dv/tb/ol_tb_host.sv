@@ -25,6 +25,8 @@ module ol_tb_host (
   longint receive_start;
   int receive_user;
   int capture_fd;
+  logic rst_stage;
+  logic block_rst;
 
   function automatic void drive_beat();
     int n = current.data.size();
@@ -46,14 +48,27 @@ module ol_tb_host (
     m_tready = 0;
     current = null;
     capture_fd = 0;
+    rst_stage = 1;
+    block_rst = 1;
+  end
+
+  // The block takes rst through its two-stage synchronizer and holds the
+  // stream rule until then, so a waiting beat stays in place until the block
+  // is in reset. A beat it takes in between belongs to a frame that the reset
+  // discards, so the model does not see it.
+  always @(posedge clk) begin
+    rst_stage <= rst;
+    block_rst <= rst_stage;
   end
 
   // source
   always @(posedge clk) begin
-    if (rst) begin
+    if (block_rst) begin
       s_tvalid <= 0;
       if (current != null) talker_busy[HOST]--;
       current = null;
+    end else if (rst) begin
+      if (s_tready) s_tvalid <= 0;
     end else begin
       if (s_tvalid && s_tready) begin
         host_last_accept = cycle;

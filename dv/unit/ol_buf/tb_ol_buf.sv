@@ -1043,7 +1043,7 @@ module tb_ol_buf;
         set_phase($sformatf("paced_%0d", rate_inc), 3, 100, 100, 100, 3);
         for (int i = 0; i < (rate_inc == RATE_1G ? 8 : 20); i++) begin
           for (int p = 0; p < `OL_LINE_PORTS; p++) begin
-            int len = plan_rng.range(rate_inc == RATE_1G ? 300 : 1522, 64);
+            automatic int len = plan_rng.range(rate_inc == RATE_1G ? 300 : 1522, 64);
             add_frame(p, len, 0, plan_rng.percent() < 10, plan_rng.percent() < 50, len / 8 + 24);
           end
         end
