@@ -5,7 +5,9 @@ mpk_rx_port<N>.txt holds the mPackets that the link partner sent into port
 N and mpk_tx_port<N>.txt those that port N sent to the partner, one a line:
 `<start_cycle> <smd> <end|err|bad> <hex>`. The hex runs from the byte after
 the SMD to the last byte before the terminate, so a continuation starts with
-its fragment count. A line marked bad had a fault put in on purpose.
+its fragment count. A line marked bad had a fault put in on purpose. A line
+`<cycle> 00 drop` marks where the partner discarded an open frame, after the
+link went down or MAC merge left the active state with a frame held.
 
 Every mPacket must end with a correct FCS (or, for an express frame, an
 inverted one) or with the mCRC of IEEE 802.3br, the CRC-32 whose last two
@@ -27,7 +29,7 @@ SMD_S = (0xE6, 0x4C, 0x7F, 0xB3)
 SMD_C = (0x61, 0x52, 0x9E, 0x2A)
 FRAG_COUNT = (0xE6, 0x4C, 0x7F, 0xB3)
 MCRC_XOR = 0xFFFF0000
-LINE = re.compile(r"^(\d+)\s+([0-9a-fA-F]{2})\s+(end|err|bad)\s+([0-9a-fA-F]*)$")
+LINE = re.compile(r"^(\d+)\s+([0-9a-fA-F]{2})\s+(end|err|bad|drop)\s*([0-9a-fA-F]*)$")
 TX_LINE = re.compile(r"^(\d+)\s+(ok|stomp|err)\s+([0-9a-fA-F]*)$")
 
 
@@ -99,6 +101,9 @@ def reassemble(path, errors):
     expected = 0
     open_count = -1
     for number, _, smd_text, ending, text in read(path, LINE):
+        if ending == "drop":
+            assembly = None
+            continue
         smd = int(smd_text, 16)
         body = bytes.fromhex(text)
         where = f"{path.name}:{number}"
