@@ -27,6 +27,16 @@ package ol_tb_pkg;
   localparam bit [15:0] REG_ST_CFG0 = 16'h008C;
   localparam bit [15:0] REG_ST_CFG1 = 16'h0090;
   localparam bit [15:0] REG_ST_CMD = 16'h0094;
+  localparam bit [15:0] REG_FRER_INDEX = 16'h0A00;
+  localparam bit [15:0] REG_FRER_CMD = 16'h0A04;
+  localparam bit [15:0] REG_FRER_PASSED = 16'h0A08;
+  localparam bit [15:0] REG_CBS_INDEX = 16'h0C00;
+  localparam bit [15:0] REG_CBS_SLOPE = 16'h0C04;
+  localparam bit [15:0] REG_CBS_HI = 16'h0C08;
+  localparam bit [15:0] REG_CBS_LO = 16'h0C0C;
+  localparam bit [15:0] REG_CBS_CTRL = 16'h0C10;
+  localparam bit [15:0] REG_CBS_CMD = 16'h0C14;
+  localparam bit [15:0] REG_CBS_CREDIT = 16'h0C18;
 
   // port registers, offsets from the port base
   localparam bit [7:0] PREG_CTRL = 8'h00;
@@ -173,6 +183,9 @@ package ol_tb_pkg;
     longint start_cycle;
     longint end_cycle;
     longint last_word_cycle;
+    // stream table hit and generated sequence number, set by the model
+    int stream = -1;
+    int gen_seq = -1;
 
     function new();
       id = next_id++;
@@ -366,6 +379,13 @@ package ol_tb_pkg;
     bit [11:0] vid;
     bit [8:0] bitmap;
     int cls;
+    bit sq_valid;
+    int sq;
+    bit gen;
+    bit rcv;
+    bit [8:0] rm_ports;
+    int hist;
+    int reset_time;
   } stream_t;
 
   typedef struct {
@@ -377,6 +397,340 @@ package ol_tb_pkg;
     bit prev_valid;
     int prev_port;
   } fdb_entry_t;
+
+  // R-TAG of IEEE 802.1CB: EtherType, two reserved bytes, sequence number
+  localparam int RTAG_BYTES = 6;
+  localparam int FRER_TICK = 8192;
+  localparam int FRER_SWEEP = 4096;
+  localparam int CHARGE_OVERHEAD = 20;
+
+  typedef enum int {
+    FRER_PASSED,
+    FRER_DISCARDED,
+    FRER_OOO,
+    FRER_ROGUE,
+    FRER_LOST,
+    FRER_TAGLESS,
+    FRER_RESETS
+  } frer_counter_e;
+
+  typedef enum int {
+    VERDICT_PASS,
+    VERDICT_DROP,
+    VERDICT_HELD
+  } verdict_e;
+
+  function automatic int rtag_offset(bytes_t data);
+    return (data.size() >= 16 && data[12] == 8'h81 && data[13] == 8'h00) ? 16 : 12;
+  endfunction
+
+  // sequence number of the frame's R-TAG, -1 without one
+  function automatic int rtag_seq(bytes_t data);
+    int at = rtag_offset(data);
+    if (data.size() < at + RTAG_BYTES || data[at] != 8'hF1 || data[at+1] != 8'hC1) return -1;
+    return int'({data[at+4], data[at+5]});
+  endfunction
+
+  // frame bytes without FCS as they leave a line port
+  function automatic bytes_t rtag_edit(bytes_t body, bit remove, bit add, int seq);
+    int at = rtag_offset(body);
+    bit present = rtag_seq(body) >= 0;
+    bit [7:0] tag[RTAG_BYTES];
+    if (remove) begin
+      if (present) repeat (RTAG_BYTES) body.delete(at);
+    end else if (add) begin
+      if (present) begin
+        body[at+4] = 8'(seq >> 8);
+        body[at+5] = 8'(seq);
+      end else begin
+        tag = '{8'hF1, 8'hC1, 8'h00, 8'h00, 8'(seq >> 8), 8'(seq)};
+        for (int i = RTAG_BYTES - 1; i >= 0; i--) body.insert(at, tag[i]);
+      end
+    end
+    return body;
+  endfunction
+
+  typedef struct {
+    bit valid;
+    int stream;
+    int seq;
+    int frame_id;
+    bit take_any;
+    int serial;
+  } frer_pass_t;
+
+  typedef struct {
+    bit valid;
+    int stream;
+    int seq;
+    int frame_id;
+    int owner;
+    longint decided;
+  } frer_held_t;
+
+  // sequence generation and vector recovery per stream
+  class ol_frer_model;
+    bit take_any[256];
+    bit [15:0] recov_seq[256];
+    bit [31:0] history[256];
+    int hist_len[256];
+    int reset_time[256];
+    longint last_pass[256];
+    int serial[256];
+    bit [15:0] gen_next[256];
+    int unsigned counters[256][7];
+    // numbers let through per stream, in order
+    int pass_order[256][$];
+    // passed copy still arriving, and a duplicate held for it, per ingress port
+    frer_pass_t open_pass[NUM_PORTS];
+    frer_held_t held[NUM_PORTS];
+    longint closed_end[256];
+    int closed_seq[256];
+    // decision and end events closer than this are taken as unordered
+    int guard = 64;
+    int ambiguous;
+    bit trace;
+    ol_scoreboard sb;
+
+    function new(ol_scoreboard scoreboard);
+      sb = scoreboard;
+      reset();
+    endfunction
+
+    function void reset_state(int s);
+      take_any[s] = 1;
+      recov_seq[s] = 0;
+      history[s] = 0;
+    endfunction
+
+    function void reset();
+      for (int s = 0; s < 256; s++) begin
+        reset_state(s);
+        hist_len[s] = 1;
+        reset_time[s] = 0;
+        last_pass[s] = 0;
+        serial[s] = 0;
+        gen_next[s] = 0;
+        closed_end[s] = -1000000;
+        closed_seq[s] = -1;
+        pass_order[s].delete();
+        for (int k = 0; k < 7; k++) counters[s][k] = 0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        open_pass[p].valid = 0;
+        held[p].valid = 0;
+      end
+      ambiguous = 0;
+    endfunction
+
+    function void commit(int s, int hist, int ticks);
+      hist_len[s] = hist;
+      reset_time[s] = ticks;
+      reset_state(s);
+    endfunction
+
+    function void note_ambiguous(string what);
+      ambiguous++;
+      $display("frer model @%0d: %s, outcome not predictable", cycle, what);
+    endfunction
+
+    // reset timer, checked before each decision and before counters are read
+    function void expire(int s, longint now);
+      longint age, low, high;
+      if (reset_time[s] == 0 || take_any[s]) return;
+      age = now - last_pass[s];
+      low = longint'(reset_time[s]) * FRER_TICK;
+      high = low + FRER_TICK + FRER_SWEEP;
+      if (age > high + guard) begin
+        reset_state(s);
+        counters[s][FRER_RESETS]++;
+        if (trace) $display("frer model @%0d: stream %0d reset by its timer", cycle, s);
+      end else if (age >= low - guard) begin
+        note_ambiguous($sformatf("stream %0d at %0d cycles inside its reset window", s, age));
+      end
+    endfunction
+
+    function void sync(longint now);
+      for (int s = 0; s < 256; s++) expire(s, now);
+    endfunction
+
+    function void keep_copies(int frame_id, bit keep);
+      for (int e = 0; e < NUM_PORTS; e++)
+        for (int i = sb.pending[e].size() - 1; i >= 0; i--) begin
+          if (sb.pending[e][i].frame_id != frame_id) continue;
+          if (keep) begin
+            sb.pending[e][i].optional = 0;
+            sb.predicted[e]++;
+          end else sb.pending[e].delete(i);
+        end
+    endfunction
+
+    function void pass(ol_frame f, int s, int n, bit first, longint now);
+      counters[s][FRER_PASSED]++;
+      serial[s]++;
+      last_pass[s] = now;
+      pass_order[s].push_back(n);
+      open_pass[f.ingress] = '{1, s, n, f.id, first, serial[s]};
+    endfunction
+
+    // the next decided frame of a port drops the duplicate that port holds
+    function void forced_out(int p);
+      if (!held[p].valid) return;
+      counters[held[p].stream][FRER_DISCARDED]++;
+      keep_copies(held[p].frame_id, 0);
+      held[p].valid = 0;
+    endfunction
+
+    function verdict_e decide(ol_frame f, int s, longint now);
+      int n = rtag_seq(f.data);
+      int h = hist_len[s];
+      int d;
+      bit [15:0] diff;
+      expire(s, now);
+      if (n < 0) begin
+        counters[s][FRER_TAGLESS]++;
+        return VERDICT_DROP;
+      end
+      if (take_any[s]) begin
+        take_any[s] = 0;
+        recov_seq[s] = 16'(n);
+        history[s] = 1;
+        pass(f, s, n, 1, now);
+        return VERDICT_PASS;
+      end
+      diff = 16'(n) - recov_seq[s];
+      d = diff[15] ? int'(diff) - 65536 : int'(diff);
+      if (d >= 1 && d <= h) begin
+        for (int i = h - d; i < h; i++) if (!history[s][i]) counters[s][FRER_LOST]++;
+        history[s] = (history[s] << d) | 32'h1;
+        if (h < 32) history[s] &= (32'h1 << h) - 1;
+        recov_seq[s] = 16'(n);
+        if (d != 1) counters[s][FRER_OOO]++;
+        pass(f, s, n, 0, now);
+        return VERDICT_PASS;
+      end
+      if (d <= 0 && d >= 1 - h) begin
+        if (!history[s][-d]) begin
+          history[s][-d] = 1;
+          counters[s][FRER_OOO]++;
+          pass(f, s, n, 0, now);
+          return VERDICT_PASS;
+        end
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          if (q == f.ingress || !open_pass[q].valid || open_pass[q].stream != s || open_pass[q].seq != n) continue;
+          for (int r = 0; r < NUM_PORTS; r++)
+            if (held[r].valid && held[r].owner == q) begin
+              counters[s][FRER_DISCARDED]++;
+              return VERDICT_DROP;
+            end
+          held[f.ingress] = '{1, s, n, f.id, q, now};
+          return VERDICT_HELD;
+        end
+        if (closed_seq[s] == n && now - closed_end[s] < guard)
+          note_ambiguous($sformatf("duplicate %0d of stream %0d decided as its passed copy ended", n, s));
+        counters[s][FRER_DISCARDED]++;
+        return VERDICT_DROP;
+      end
+      counters[s][FRER_ROGUE]++;
+      return VERDICT_DROP;
+    endfunction
+
+    // end of a frame that may be a passed copy: the held duplicate's verdict or the rollback
+    function void frame_end(ol_frame f, bit good, longint now);
+      int p = f.ingress;
+      int s, n, d, hq = -1;
+      bit [15:0] diff;
+      if (!open_pass[p].valid || open_pass[p].frame_id != f.id) return;
+      s = open_pass[p].stream;
+      n = open_pass[p].seq;
+      open_pass[p].valid = 0;
+      closed_end[s] = now;
+      closed_seq[s] = n;
+      for (int q = 0; q < NUM_PORTS; q++) if (held[q].valid && held[q].owner == p) hq = q;
+      if (hq >= 0) begin
+        if (now - held[hq].decided < guard)
+          note_ambiguous($sformatf("duplicate %0d of stream %0d held just before its passed copy ended", n, s));
+        if (good) begin
+          counters[s][FRER_DISCARDED]++;
+          keep_copies(held[hq].frame_id, 0);
+        end else begin
+          counters[s][FRER_PASSED]++;
+          serial[s]++;
+          last_pass[s] = now;
+          pass_order[s].push_back(n);
+          keep_copies(held[hq].frame_id, 1);
+        end
+        held[hq].valid = 0;
+        return;
+      end
+      if (good) return;
+      if (open_pass[p].take_any && serial[s] == open_pass[p].serial) begin
+        reset_state(s);
+        return;
+      end
+      diff = 16'(n) - recov_seq[s];
+      d = diff[15] ? int'(diff) - 65536 : int'(diff);
+      if (d <= 0 && d >= 1 - hist_len[s]) history[s][-d] = 0;
+    endfunction
+  endclass
+
+  // credit-based shaper checks on the frames of one stream queue
+  class ol_shaper_model;
+    longint slope;
+    longint hi;
+    longint lo;
+    longint starts[$];
+    int charged[$];
+
+    function new(longint idle_slope, longint hi_credit, longint lo_credit);
+      slope = idle_slope;
+      hi = hi_credit;
+      lo = lo_credit;
+    endfunction
+
+    function void add(longint start, int frame_bytes);
+      starts.push_back(start);
+      charged.push_back(frame_bytes + CHARGE_OVERHEAD);
+    endfunction
+
+    function real slope_bytes();
+      return real'(slope) / 65536.0;
+    endfunction
+
+    // bytes charged per cycle by frames first to first + count - 1, up to the start of the next
+    function real rate(int first, int count);
+      longint sum = 0;
+      for (int i = first; i < first + count; i++) sum += charged[i];
+      return real'(sum) / real'(starts[first+count] - starts[first]);
+    endfunction
+
+    // Largest excess, in bytes, of what the frames between two starts were
+    // charged over what the idle slope earned in that time. Credit is at most
+    // hiCredit when the first starts and at least zero when the last starts,
+    // so the excess cannot pass hiCredit.
+    function real burst_excess(output int first, output int last);
+      real value, lowest = 0.0, best = -1.0e30;
+      real sum = 0.0;
+      int lowest_at = 0;
+      first = 0;
+      last = 0;
+      foreach (starts[k]) begin
+        value = sum - slope_bytes() * real'(starts[k] - starts[0]);
+        if (k > 0 && value - lowest > best) begin
+          best = value - lowest;
+          first = lowest_at;
+          last = k;
+        end
+        if (k == 0 || value < lowest) begin
+          lowest = value;
+          lowest_at = k;
+        end
+        sum += real'(charged[k]);
+      end
+      return best;
+    endfunction
+  endclass
+
 
   class ol_model;
     // configuration mirror
@@ -413,9 +767,11 @@ package ol_tb_pkg;
     int ambiguous;
 
     ol_scoreboard sb;
+    ol_frer_model frer;
 
     function new(ol_scoreboard scoreboard);
       sb = scoreboard;
+      frer = new(scoreboard);
       reset();
     endfunction
 
@@ -448,6 +804,7 @@ package ol_tb_pkg;
       learn_pending.delete();
       learn_fail = 0;
       ambiguous = 0;
+      frer.reset();
     endfunction
 
     // frames whose start comes before STATUS.ready are discarded
@@ -528,7 +885,7 @@ package ol_tb_pkg;
         REG_ST_DA_LO: st_da_lo = (st_da_lo & ~mask) | (data & mask);
         REG_ST_DA_HI: st_da_hi = ((st_da_hi & ~mask) | (data & mask)) & 32'h8FFFFFFF;
         REG_ST_CFG0: st_cfg0 = ((st_cfg0 & ~mask) | (data & mask)) & 32'h1FFFFFFF;
-        REG_ST_CFG1: st_cfg1 = ((st_cfg1 & ~mask) | (data & mask)) & 32'h1F;
+        REG_ST_CFG1: st_cfg1 = ((st_cfg1 & ~mask) | (data & mask)) & 32'hFFFF001F;
         REG_ST_CMD:
         if (strb[0] && data[0]) begin
           streams[st_index].valid = st_da_hi[31];
@@ -536,6 +893,14 @@ package ol_tb_pkg;
           streams[st_index].vid = st_da_hi[27:16];
           streams[st_index].bitmap = st_cfg0[8:0];
           streams[st_index].cls = int'(st_cfg0[11:9]);
+          streams[st_index].sq_valid = st_cfg0[12];
+          streams[st_index].sq = int'(st_cfg0[17:13]);
+          streams[st_index].gen = st_cfg0[18];
+          streams[st_index].rcv = st_cfg0[19];
+          streams[st_index].rm_ports = st_cfg0[28:20];
+          streams[st_index].hist = int'(st_cfg1[4:0]) + 1;
+          streams[st_index].reset_time = int'(st_cfg1[31:16]);
+          frer.commit(int'(st_index), int'(st_cfg1[4:0]) + 1, int'(st_cfg1[31:16]));
         end
         default: ;
       endcase
@@ -663,6 +1028,8 @@ package ol_tb_pkg;
       bytes_t out = f.data;
       if (f.ingress != HOST) repeat (4) void'(out.pop_back());
       if (egress != HOST) begin
+        if (f.stream >= 0)
+          out = rtag_edit(out, streams[f.stream].rm_ports[egress], streams[f.stream].gen, f.gen_seq);
         while (out.size() < 60) out.push_back(8'h00);
         out = with_fcs(out);
       end
@@ -678,6 +1045,7 @@ package ol_tb_pkg;
       bit [8:0] must, may;
       int cls;
       bytes_t out;
+      verdict_e verdict;
       kind = classify(f);
       seen = kind_e'(kind);
       if (!accepting && f.ingress != HOST) begin
@@ -688,8 +1056,9 @@ package ol_tb_pkg;
         tb_error($sformatf("frame %0d: declared %s but its bytes make it %s", f.id, f.kind.name(),
                            seen.name()));
       if (!port_ctrl[f.ingress][0]) return;
-      if (kind != KIND_GOOD) return;
       frame_vid_pcp(f, vid, pcp);
+      verdict = stream_stage(f, kind, vid);
+      if (kind != KIND_GOOD || verdict == VERDICT_DROP) return;
       cls = int'(pcp_map[f.ingress][3*pcp+:3]);
 
       // the learn of this frame may reach the table before frames now arriving on other ports are classified
@@ -698,12 +1067,27 @@ package ol_tb_pkg;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!must[p] && !may[p]) continue;
         out = egress_bytes(f, p);
-        sb.add(p, f, cls, !must[p], out);
+        sb.add(p, f, cls, !must[p] || verdict == VERDICT_HELD, out);
       end
       if (may != 0) ambiguous++;
       if (trace)
         $display("model @%0d: frame %0d from %0d da %012x sa %012x vid %0d len %0d class %0d to %09b may %09b", cycle,
                  f.id, f.ingress, f.da(), f.sa(), vid, f.data.size(), cls, must, may);
+    endfunction
+
+    // stream table hit, sequence generation and recovery of a classified frame
+    function verdict_e stream_stage(ol_frame f, int kind, bit [11:0] vid);
+      int s = -1;
+      if (kind == KIND_RUNT) return VERDICT_DROP;
+      frer.forced_out(f.ingress);
+      if (f.ingress == HOST && f.directed != 0) return VERDICT_PASS;
+      foreach (streams[i])
+        if (s < 0 && streams[i].valid && streams[i].da == f.da() && streams[i].vid == vid) s = i;
+      if (s < 0) return VERDICT_PASS;
+      f.stream = s;
+      if (streams[s].gen) f.gen_seq = int'(frer.gen_next[s]++);
+      if (!streams[s].rcv) return VERDICT_PASS;
+      return frer.decide(f, s, cycle);
     endfunction
 
     function void decide(ol_frame f, bit [11:0] vid, output bit [8:0] must, output bit [8:0] may, inout int cls);
@@ -756,6 +1140,7 @@ package ol_tb_pkg;
         KIND_CODEERR: rx_code_err[f.ingress]++;
         default: ;
       endcase
+      frer.frame_end(f, kind == KIND_GOOD, cycle);
       if (kind != KIND_GOOD) return;
       frame_vid_pcp(f, vid, pcp);
       if (learn_pending.exists({vid, f.sa()}) && learn_pending[{vid, f.sa()}] == f.ingress)
