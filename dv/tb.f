@@ -9,6 +9,8 @@ dv/tb/ol_tb_axil.sv
 dv/chk/ol_fifo_chk.sv
 dv/chk/ol_rx_chk.sv
 dv/chk/ol_tx_chk.sv
+dv/chk/ol_tx_charge_chk.sv
+dv/chk/ol_frer_rtag_chk.sv
 dv/chk/ol_buf_chk.sv
 dv/chk/ol_buf_ctx_chk.sv
 dv/chk/ol_buf_cnt_chk.sv
@@ -18,6 +20,7 @@ dv/chk/ol_cls_chk.sv
 dv/chk/ol_frer_chk.sv
 dv/chk/ol_qm_chk.sv
 dv/chk/ol_qm_port_chk.sv
+dv/chk/ol_qm_shaper_chk.sv
 dv/chk/ol_csr_chk.sv
 dv/chk/ol_switch_port_chk.sv
 dv/chk/ol_lib_binds.sv

@@ -845,6 +845,8 @@ task automatic run_test(string name);
       bit found;
       run_edge_test(name, found);
       if (!found) run_mm_test(name, found);
+      if (!found) run_tsn_test(name, found);
+      if (!found) run_mm2_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

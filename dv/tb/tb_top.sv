@@ -216,6 +216,8 @@ module tb_top;
   `include "ol_tb_tests.svh"
   `include "ol_tb_tests_mm.svh"
   `include "ol_tb_tests_edge.svh"
+  `include "ol_tb_tests_tsn.svh"
+  `include "ol_tb_tests_mm2.svh"
 
   // The design's registers hold unknown values until the synchronized reset
   // reaches them, so the bound checkers start after four cycles of reset.
