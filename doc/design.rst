@@ -225,8 +225,9 @@ most one frame a wheel turn to the buffer from each port, however closely
 runts follow each other. A commit writes the whole row and the link entry of the cell, and
 publishes the committed byte count in the context's progress register.
 The first commit of a frame allocates its head cell and sends the head
-record, and every commit that needs a new cell allocates it from the free
-list. A frame that finds no free cell is truncated and ends bad.
+record, unless the head cell was taken ahead of it as described under
+cut-through latency, and every commit that needs a new cell allocates it
+from the free list. A frame that finds no free cell is truncated and ends bad.
 
 Every write is also driven on a write bus to all read engines. A read
 engine that has caught up with a frame still being written takes later
@@ -318,9 +319,44 @@ has ended, which puts the offer at least 45 cycles after the start word
 entered. The two cycles beyond 43 cover the rounding of word times to whole
 cycles and the extra cycle that the receiver takes for an end word.
 
+The head cell of a frame is taken ahead of its first commit. In the cycles
+between write decisions, one context whose first cell is open and not yet
+answered gets its head cell and sends its head record, provided its port is
+not decided in the next cycle and at least three free cells are ready. Its
+progress register then shows the head cell with no bytes, so a read engine
+that gets the descriptor before the commit takes the commit from the write
+bus. These head records come in the other cycles of the wheel from those of
+commits, so a head record never meets an end record. A read engine that
+takes its descriptor in the cycle of a commit captures that commit one cycle
+later from a registered copy of the write bus.
+
+When an express data word is not at hand at the strobe that should load
+it, the emitter presents an error word in its place and replaces it with
+the data word if that comes before the next strobe. Only a word that misses
+that strobe ends the frame with an underrun. The start rule below does not
+rely on this, but at 1 Gb/s it lets the start word go out before the first
+data word. A read
+engine that takes the descriptor of a cut-through frame raises ``m_rd_soon``
+when its prefetch FIFO holds nothing else, its done list has room, the
+frame keeps its R-TAG, and the frame's start word entered the buffer at
+least 17 cycles earlier. The start word of that frame is then offered
+within 27 cycles, because the channel claims the next read slot as one
+about to run dry and the start gate has at most 27 cycles to run. A
+transmitter whose threshold is zero words (1 Gb/s) sends the start word in
+the second cycle after the promise if its feed is empty. The first data
+word is then due at the strobe after the one that takes the start word, at
+least 36 cycles after the promise. Every later word is due one word time
+later than the start rule needs, so at 1 Gb/s the start word may be taken
+14 cycles after the frame's start word entered the buffer, and the 17-cycle
+age keeps it at least 20 cycles after.
+A frame that loses its R-TAG needs every word out six bytes sooner and
+never gets the promise.
+
 The path below is for a frame that starts in lane 0 at the ingress, with
-idle ports and no other header waiting for classification. A lane 4 start
-brings the data one word earlier relative to ``V``.
+idle ports. A lane 4 start brings the data one word earlier relative to
+``V``. The last column gives the range measured by ``ct_latency``, in
+which all eight ports receive at once, so headers wait behind up to seven
+others.
 
 .. list-table::
    :header-rows: 1
@@ -328,48 +364,54 @@ brings the data one word earlier relative to ``V``.
    * - step
      - unit
      - cycles after ``V``
+     - measured
    * - header record offered to classification
      - ``ol_rx``
      - 1
+     - 2 to 9 taken
    * - classification result
      - ``ol_cls``
      - 8, and up to 8 more behind other ports' headers
+     - 9 to 16
    * - forwarding request
      - ``ol_frer``
      - 10, and one word more for a stream with recovery enabled
+     - 12 to 19
    * - admission answer
      - ``ol_qm``
      - 12
+     - 14 to 21
    * - bytes 0 to 7 enter the buffer, held back by ``ol_rx`` until the
        word that completes the VLAN tag
      - ``ol_rx``
      - 2
-   * - commit decision for them at the ingress port's write slot
+     -
+   * - head record, from the head cell taken ahead of the commit
      - ``ol_buf``
-     - 4 to 21
-   * - head record
-     - ``ol_buf``
-     - 7 to 24
-   * - descriptor taken by the read engine, 9 cycles after the later of
-       answer and head record
+     - 6, and 2 more for each context served first
+     - 6 to 20
+   * - descriptor taken by the read engine, 7 cycles after the answer or 9
+       after the head record, whichever is later
      - ``ol_qm``
-     - 21 to 33
+     - 19 to 29
+     - 21 to 29
    * - start word in the prefetch FIFO, from the frame's next commit on the
        write bus or from the egress port's read slot
      - ``ol_buf``
-     - at most 45 while the frame is still arriving at 2.5, 5 or 10 Gb/s;
-       at 1 Gb/s a wheel turn can pass without a commit, and at 10 Gb/s a
-       frame can end before its descriptor is taken, and then the read slot
-       brings it by 56
+     - at most 23 after the descriptor
+     -
    * - start word offered, after the start gate
      - ``ol_buf``
-     - 47 at the earliest
+     - 47 at the earliest, 52 at the latest
+     - 48 to 49
    * - start word on ``m_tx_data``, in place of an idle word
      - ``ol_tx``
-     - 3 after the offer, taken as the transmit path's length below
+     - 3 after the offer, or at 1 Gb/s 2 after the descriptor
+     -
    * - start word taken at the next PCS strobe
      - PCS
      - up to one word time less a cycle
+     -
 
 .. list-table::
    :header-rows: 1
@@ -384,29 +426,36 @@ brings the data one word earlier relative to ``V``.
      - 13.7
      - 6.8
      - 3.4
-   * - start word offered, latest
-     - 56
-     - 47
-     - 47
-     - 56
+   * - start word on ``m_tx_data``, latest
+     - 31
+     - 55
+     - 55
+     - 55
    * - start word taken, latest
-     - 92
-     - 63
-     - 56
-     - 62
+     - 65
+     - 68
+     - 61
+     - 58
+   * - measured by ``ct_latency``, worst
+     - 50
+     - 64
+     - 57
+     - 54
    * - target
      - 64
      - 64
      - 64
      - 64
 
-Every cycle that the transmitter takes beyond 3 from the offer to
-``m_tx_data`` adds one cycle to these totals, and at 2.5 Gb/s a single
-one uses up the margin. The target is missed at 1 Gb/s. There the descriptor path alone (head
-record, 9 cycles in ``ol_qm``, read slot) brings the start word to the
-transmitter as late as 59 cycles after ``V``, and the PCS strobe adds up
-to 33. Meeting it would need the start word on the line before word 0 is at
-hand, or a descriptor path some 30 cycles shorter.
+The latest figures are bounds worked out from the RTL. At 1 Gb/s the bound
+is missed by one cycle only when the port is the last of eight whose
+headers arrive together and the PCS strobe falls in the cycle before the
+start word is presented, with the next strobe 35 cycles later. At 2.5 Gb/s
+it is missed when, in addition, the descriptor arrives just after a commit
+and the read slot is 17 cycles away. Every cycle that the transmitter takes
+beyond 3 from the offer to ``m_tx_data`` adds one cycle to these totals.
+Queue management hands out a descriptor 7 cycles after the answer; handing
+it straight to an idle channel would close both gaps.
 
 The transmitter starts a cut-through frame by this rule:
 
@@ -416,7 +465,7 @@ The transmitter starts a cut-through frame by this rule:
    * - port rate
      - start threshold (words offered, or the frame's end)
    * - 1 Gb/s
-     - 1
+     - 0 with the buffer's promise, else 1
    * - 2.5 Gb/s
      - 1
    * - 5 Gb/s
@@ -428,16 +477,23 @@ The rule holds for a transmitter that takes the start word at a strobe at
 least 3 cycles after it was offered and needs each later word on the read
 channel no earlier than 2 cycles before its own strobe. A transmitter with
 a longer path from the read channel to the PCS must start later by the
-difference. The rule assumes equal ingress and egress rates or a slower
-egress, and a frame that arrived express, because a preemptable context can
-be paused for a whole express frame.
+difference. On the promise, the path may be up to 6 cycles longer. The rule
+assumes equal ingress and egress rates or a slower egress, and a frame that
+arrived express, because a preemptable context can be paused for a whole
+express frame.
+
+A cut-through frame whose R-TAG is removed needs each word one word time
+sooner than this rule gives, because every word out takes six bytes of the
+next word in. ``ol_tx`` therefore holds its start until one more PCS strobe
+has passed after its first word was read, and it never starts on the
+promise. Such a frame misses the target below 10 Gb/s.
 
 The buffer's unit testbench sends cut-through frames at each rate to
 readers that take words as such a transmitter would, at random strobe
 phases, and checks both the 45-cycle offer and that every later word is on
-time. The end-to-end figures above are bounds worked out from the RTL. The
-top-level test ``ct_latency`` measures them for every pair of line ports
-and every wheel phase.
+time. It does not drive the promise. The top-level test ``ct_latency``
+measures the latency for every pair of line ports and every wheel phase,
+and checks that no frame underruns.
 
 RAMs
 ----
@@ -527,6 +583,12 @@ engine with ``BAD`` set and is drained like a stored one. The bit stays
 valid for as long as the copy is queued, because the head cell is not freed
 before every copy of its frame has been read.
 
+The link state of the egress ports (``link_map``) is registered where it
+enters ``ol_qm``, so admission and dequeue see a link change one cycle
+later than its input. A refused copy is counted per port by
+``adm_drop_event``, and a refused copy of a frame that hit the stream table
+also raises ``adm_prot_event`` for its port in the same cycle.
+
 Each egress port has a descriptor store of 2,048 entries and forty linked
 queues, eight class queues and 32 stream queues. Selection is strict
 priority by class, with the least recently served queue first among the
@@ -584,12 +646,102 @@ verify never strands queued frames on a channel that no longer sends. The
 cut-through decision must be taken at admission, because a copy enqueued
 at its head record is still arriving.
 
+Credit-based shapers
+~~~~~~~~~~~~~~~~~~~~
+
+Each stream queue of a port has its own shaper, and the 32 shapers of a
+port form one ``ol_qm_shaper`` inside ``ol_qm_port``, 288 in all. A shaper
+keeps its parameters (``OL_SHP_*``), its credit and the number of frames
+taken from its queue whose ``DONE`` has not been reported. All three are
+flops, and all are zero after reset. Class queues are not shaped.
+
+The charge reports (``tx_charge``), ``link_map`` and the shaper commands
+are registered where they enter ``ol_qm``. The credit is then updated in
+two stages, so that a cycle needs one add:
+
+#. The delta stage decodes the port's two channel reports by
+   ``OL_CHG_QUEUE`` for every stream queue and registers the delta, which
+   is the idle slope (zero while stalled) minus 65,536 times the bytes
+   reported for the queue. It also registers whether the queue is idle
+   (neither backlogged nor stalled) and whether a ``DONE`` was reported
+   for it. ``BYTES`` and ``DONE`` count whenever the report names the
+   queue, and ``HELD`` stalls the queue only with ``BUSY``.
+#. The credit stage adds the delta to the credit and, in parallel, forms
+   the credit plus the delta minus the upper limit and minus ``loCredit``
+   as three-input sums in carry-save form. Their signs select the sum or a
+   limit. A disabled shaper gets zero. Each sum is added in three parts,
+   the upper two for both carries, because a plain 35-bit adder does not
+   close at the clock.
+
+The transmitter reports bytes only for frames that are outstanding, so an
+idle queue is never charged and its sum is the credit plus the slope. The
+upper limit of an idle queue is therefore zero in place of ``hiCredit``: a
+positive sum means positive credit or a rise past zero, and either gives
+zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input in cycle t at ``ol_qm``
+     - effect
+   * - charge report, ``link_map``
+     - in the credit register from cycle t+3
+   * - shaper write
+     - parameters replaced in cycle t+2, and used by the update of the
+       reports of cycle t, which reaches the credit register in cycle t+3
+   * - shaper read or write
+     - ``shp_rsp_valid`` in cycle t+4, with the parameters after the command
+       and the credit of cycle t+2
+
+The outstanding count rises in the cycle after a stream queue is selected,
+falls for every ``DONE`` that names it (both channels can report the same
+queue in one cycle) and falls when the descriptor leaves with ``BAD`` set,
+because a drained copy is never sent. The queue is backlogged while it is
+not empty or its count is not zero. The count has five bits. The read
+engines and transmitters hold far fewer frames of one queue, and the
+checker asserts that it never passes 31.
+
+A shaped queue is offered to the class selectors when its credit is zero
+or more, its count is zero and no ``DONE`` for it is in the delta stage,
+whose charge has not yet reached the credit. The result is registered, and
+the class selector registers its requests again, so a selection uses the
+state of two cycles before it. Nothing can charge the queue in those two
+cycles, because it has no frame outstanding, and the port has only one
+dequeue in flight, so a queue is never selected twice on one eligibility.
+A write that sets ``en`` withdraws the queue from the selectors in its own
+cycle, so that an unshaped queue with frames still outstanding is not
+selected on its old eligibility. An unshaped queue is always offered.
+
+A queue is offered again only after the ``DONE`` of its frame, and the
+channel asks for its next descriptor while the current frame is still being
+sent. If a lower class has a frame waiting on the same channel, that frame
+is therefore taken first, and a shaped stream never sends two frames back
+to back. Its rate is then limited to one frame for each frame of the other
+queues, whatever its idle slope.
+
+The shapers rely on ``CBS_HI`` not negative and ``CBS_LO`` not positive,
+as the interface specification requires. Under that rule no parameter write
+can make a credit of zero or more negative.
+
+The shapers have a unit testbench with a reference model of the credit
+rules. It drives random charge reports on both channels, holds, link drops,
+drained copies, parameter writes and reads, and compares every credit in
+every cycle and every read response. It then measures six streams of 64,
+65, 71, 72, 512 and 1,522-byte frames sharing a 10 Gb/s transmitter, with
+idle slopes in proportion to the frame sizes and a total load of 45, 60 or
+80 percent of the line set by the seed. Over 10,000 frames after 100 frames
+of warm-up, each stream's rate must be within 0.5% of its idle slope. Over
+every interval, the bytes charged beyond the idle slope's share must not
+exceed ``hiCredit`` plus one frame and its overhead. A seventh stream is
+held off in long spells so that its credit reaches ``hiCredit``, and its
+burst must come within half of that bound.
+
 Egress
 ------
 
 Each line port has one ``ol_tx`` with two feeds, one per read channel of
-``ol_buf`` (channel 0 express, channel 1 preemptable), a verify unit, a
-fragment unit and an emitter. ``link_up``, ``cfg_tx_en``, ``cfg_mm`` and the
+``ol_buf`` (channel 0 express, channel 1 preemptable), an R-TAG editor in
+front of each feed, a verify unit, a fragment unit and an emitter. ``link_up``, ``cfg_tx_en``, ``cfg_mm`` and the
 verify and respond strobes from ``ol_rx`` are registered where they enter.
 
 A feed (``ol_tx_feed``) takes one word a cycle from its channel, masks the
@@ -607,6 +759,44 @@ output two cycles later. A second small FIFO keeps the end offsets of the frames
 held, which tells how many bytes of the frame at the output are known to
 follow it.
 
+The R-TAG editor (``ol_frer_rtag``, part of FRER by function) sits between
+the read channel and the feed, so the feed's padding, FCS and offsets all
+see the edited frame. It takes the operation, sequence number and tagged
+flag from the descriptor with the frame's first word. An output word is
+formed in the cycle its input word is taken, from fixed lane moves of two
+and six bytes and one carry register holding the bytes left from the word
+before, so editing adds no cycle to the path. Insertion places the R-TAG
+bytes from a register prepared at the first word and then runs six bytes
+behind. Removal keeps the frame's second word in the carry register whether
+or not the frame has an R-TAG, and from then on sends each word when the
+next one arrives: the words after an R-TAG move up two lanes, and a frame
+without one passes one word late. Holding the second word every time keeps
+the read handshake independent of the data. A frame that leaves with more
+bytes than its last input word can carry ends with one word from the carry
+register, and the read channel waits during that cycle. The buffer closes a
+frame whose end it learns late with an empty end word, and the editor then
+ends the frame with the bytes it holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word taken
+     - insertion
+     - removal
+   * - second
+     - untagged: R-TAG looked for in lanes 4-5, and without one its first
+       four bytes placed in lanes 4-7
+     - held in the carry register; untagged: R-TAG looked for in lanes 4-5
+   * - third
+     - tagged: R-TAG looked for in lanes 0-1, then six bytes placed or the
+       sequence number replaced in lanes 4-5; untagged: last two bytes
+       placed or the sequence number replaced in lanes 0-1
+     - second word sent; tagged: R-TAG looked for in lanes 0-1
+   * - later
+     - six bytes from the carry register, two from the word
+     - two bytes from the carry register, six from the word, or the carry
+       register alone without an R-TAG
+
 The emitter (``ol_tx_emit``) takes express words straight from the express
 feed and keeps a registered copy of the word at the output of the other
 sources, the preemptable feed and the verify and respond generator, which
@@ -623,13 +813,16 @@ A store-and-forward frame starts as soon as its first word is at the
 feed's output. A cut-through frame starts when the feed, the stage and the
 prefetch FIFO together hold the start threshold of the port's rate, or the
 frame's end. The thresholds are one table in ``ol_tx`` and follow the rule
-of the cut-through latency section above, one word at every rate. The
-express path from the read channel to the byte stream is two cycles, as
-that rule assumes.
+of the cut-through latency section above, one word at every rate but
+1 Gb/s, where the start may go out on the buffer's promise of the start
+word. The express path from the read channel to the byte stream is two
+cycles, as that rule assumes.
 
 A frame that turns out bad ends with the inverted FCS. An empty feed in
-mid-frame is an underrun: the frame ends with the error character, the rest
-of it is drained and ``OL_TXEV_UNDERRUN`` is sent. When the link goes down,
+mid-frame is an underrun, on the express feed once an error word has stood
+in for the missing word until the next strobe. The frame ends with the
+error character, the rest of it is drained and ``OL_TXEV_UNDERRUN`` is
+sent. When the link goes down,
 the frame in progress ends with the error character and the rest of it is
 drained.
 
@@ -656,6 +849,42 @@ the verify time in units of 512 cycles, keeps a pending respond for every
 ``OL_TXEV_VERIFY_CHG``. Verify and respond mPackets come from a small
 generator of eight words, 60 zero bytes, whose CRC field is a constant.
 
+The charge report (``tx_charge``, fields ``OL_CHG_*``, channel 0 in the
+low half) tells queue management what each channel sends, for the
+shapers. It is registered, one cycle behind the emitter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``BUSY``
+     - from the cycle the frame's first word is taken for the line through
+       its ``DONE``
+   * - ``HELD``
+     - the preemptable frame is preempted or held and waits for its
+       continuation (channel 1 only)
+   * - ``DONE``
+     - one cycle per frame read from the channel, in the cycle after the
+       report of its last word, or after the emitter ends it early
+       (underrun, link down, abort of a held frame)
+   * - ``BYTES``
+     - data bytes of the word taken for the line, 4 more on the frame's
+       last word for the FCS, and 20 in the ``DONE`` cycle
+   * - ``QUEUE``
+     - ``OL_DESC_QUEUE`` of the frame
+
+``DONE`` comes a cycle after the last word so that a full word, its FCS and
+the overhead never meet in one five-bit count. The emitter never ends a
+frame before its start word is on ``m_tx_data``, and a word there is always
+taken, so the overhead is charged for every frame. The queue of each frame
+is kept in a four-entry FIFO per channel from its first word read to its
+``DONE``, and the read channel waits while that FIFO is full. An express
+frame started on the buffer's promise can end before its first word is read,
+and its queue is then taken from the descriptor at the channel head, while
+its first word, read later to be drained, adds no entry. The mCRC and the
+preamble of a continuation are not counted.
+
 Registers and counters
 ----------------------
 
@@ -675,6 +904,22 @@ them as ``cfg_mm`` (fields ``OL_MMCFG_*``) and ``cfg_pre_mask``, returns
 ``OL_TXEV_UNDERRUN``. Its counters sit in a block of sixteen per port, at
 the index of their word offset (4 to 12), so a read never indexes past the
 block. ``OL_TXEV_VERIFY_CHG`` of any port sets ``IRQ_STATUS`` bit 2.
+
+The recovery counter page (``0x0A00``) is held in ``ol_csr_frer``. A write
+of ``FRER_CMD`` sends one request on the counter read port of ``ol_frer``
+and copies the 224-bit answer into the seven counter registers, with
+``busy`` set from the write to the answer. The shaper page (``0x0C00``) is
+held in ``ol_csr_cbs``. A write of ``CBS_CMD`` sends one command on the
+shaper command port of ``ol_qm`` in the next cycle, and ``busy`` clears with
+the answer four cycles later, which also loads the staging registers and
+``CBS_CREDIT`` after a read. ``IRQ_STATUS`` bits 3 to 5 are set by the
+underrun events of the line ports, by the rogue and reset strobes of
+``ol_frer`` and by the protected admission drops of ``ol_qm``.
+
+The host egress deframer (``ol_csr_host_out``) drives the charge report of
+port 8 one cycle after each beat taken on ``m_axis``, with the beat's byte
+count and 20 bytes more with the last beat. Port 8 has one channel, so its
+preemptable report is zero.
 
 Frame replication and elimination
 ---------------------------------
@@ -907,7 +1152,8 @@ A shared tick advances every 8,192 cycles (about 15.4 us). The sweep visits
 the streams in turn as operations through the same pipeline and bypass as
 frames. A visited stream with ``rcv_en`` set, ``take_any`` clear and a
 nonzero ``reset_ticks`` is reset when the current tick less ``last_pass``,
-modulo 2^16, is at least ``reset_ticks``. A reset sets ``take_any``, clears
+modulo 2^16, is more than ``reset_ticks``, so that at least ``reset_ticks``
+whole ticks have passed since the frame. A reset sets ``take_any``, clears
 ``history``, advances ``generation`` and counts one reset. The sweep gets
 every free select slot and is forced once in every 16 cycles, so a round
 takes at most 4,096 cycles and a stream resets within one tick and one

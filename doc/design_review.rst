@@ -41,7 +41,8 @@ so.
        cut-through path on an R-TAG removal port to about 65 cycles.
      - serious
      - Write-bus capture removes the slot offset.
-     - ``ct_latency_rtag``, fails until the R-TAG editor is built
+     - ``ct_latency_rtag``: 10 and 5 Gb/s meet 64 cycles; 2.5 and 1 Gb/s
+       miss it (known failing), because removal costs one word time
    * - 4
      - A preemptable cell committed ahead of an express cut-through frame's
        final cell delays it by up to 35 cycles.
@@ -56,7 +57,8 @@ so.
      - The read slot goes to the channel that would run dry first.
      - read-slot assertion in the buffer checker; ``tb_ol_buf``
        ``preempt_paced`` (it does not reach a case where the rule differs
-       from express first)
+       from express first); ``mm_express_69``, with the preemptable frame
+       stored because the preemptable channel never cuts through
    * - 6
      - Queue management could not tell when a store-and-forward frame had
        ended.
@@ -82,20 +84,26 @@ so.
      - A held preemptable frame stays held when MAC merge goes inactive.
      - serious
      - The held frame is aborted and drained.
-     - ``tb_ol_tx`` (abort on disable and on link down); no top-level test
-       yet
+     - ``tb_ol_tx`` (abort on disable and on link down);
+       ``mm_abort_held`` (link down, failed verify), ``mm_mode_change``
+       (disable)
    * - 10
      - Shaper eligibility from an old visit lets a frame start with
        negative credit.
      - serious
      - One accumulator per shaper, updated every cycle.
-     - not yet built (shaping)
+     - ``tb_ol_qm_shaper`` (credit against a reference model every cycle,
+       burst bound); credit range assertion on every shaper; ``cbs_rate``
+       (burst bound with 64-byte frames, fails on rate, see README known
+       issues)
    * - 11
      - Charging credit per word makes frames of 65 and 71 bytes cost the
        same.
      - serious
      - Charge by bytes sent plus the fixed overhead.
-     - not yet built (shaping)
+     - ``tb_ol_qm_shaper``: rate over 10,000 frames of 64, 65, 71, 72, 512
+       and 1,522 bytes; ``cbs_rate``: rate over 10,000 frames of 64 bytes
+       with best-effort traffic, fails (README known issues)
    * - 12
      - A learn and a host FDB write to one bucket overwrite each other.
      - serious
@@ -106,8 +114,9 @@ so.
        end, so a bad frame could not be rolled back.
      - serious
      - Passed-frame state per ingress context, end status by context.
-     - ``tb_ol_frer``, recovery pipeline model (``make model``); no
-       top-level test yet
+     - ``tb_ol_frer``, recovery pipeline model (``make model``);
+       ``stomp3`` stomps the copies on three ports; ``frer_rollback``
+       rolls back a recovery stream's copy stomped on three ports
    * - 14
      - A channel that asks for its next frame only when idle caps a 10 Gb/s
        egress near 64% with 64-byte frames.
@@ -131,17 +140,19 @@ so.
      - Recovery state was not cleared after reset.
      - moderate
      - Cleared during initialization.
-     - not tested yet (no reset in traffic with a recovery stream)
+     - ``frer_reset_traffic``
    * - 18
      - The reset-timer sweep could race a frame of the same stream.
      - moderate
      - Sweep resets go through the frame pipeline.
-     - recovery pipeline model (``make model``), ``tb_ol_frer``
+     - recovery pipeline model (``make model``), ``tb_ol_frer``;
+       ``frer_wrap_timer`` fires the timer at the top level but aims no
+       frame at the sweep
    * - 19
      - R-TAG removal from a 64-byte frame leaves a runt.
      - moderate
      - Pad to the minimum size.
-     - not yet built (R-TAG editor)
+     - ``rtag_edit``; ``tb_ol_tx`` removal from 64-byte frames
    * - 20
      - Read-count updates to one cell in nearby slots can be lost.
      - moderate
@@ -167,8 +178,8 @@ so.
        the frame although one path delivered it.
      - serious
      - The duplicate is held until the passed copy ends.
-     - recovery pipeline model (``make model``), ``tb_ol_frer``; no
-       top-level test yet
+     - recovery pipeline model (``make model``), ``tb_ol_frer``;
+       ``frer_rollback``
    * - 24
      - A cut-through copy on a preemptable channel can never be preempted
        in time.
@@ -186,9 +197,8 @@ so.
        preemptable staging.
      - serious
      - Complete and final cells of both contexts go before open cells.
-     - commit order assertion in the buffer checker; the worst case (a
-       69-byte express frame after every fragment at 10 Gb/s) has no
-       top-level test yet
+     - commit order assertion in the buffer checker; ``mm_express_69`` (a
+       69-byte express frame after every fragment at 10 Gb/s)
    * - 27
      - A corrupted sequence number accepted after a recovery reset moves the
        window, and good frames are discarded until the next reset.

@@ -222,10 +222,40 @@ counted over those bytes.
   has left yet. A copy still in its queue when the frame ends is dropped
   without being sent.
 * Every frame leaves with a recomputed FCS. The frame bytes leave unchanged,
-  except for the R-TAG editing described for FRER.
+  except for R-TAG editing.
 * A VLAN tag is recognized by TPID ``0x8100``. An untagged frame takes the
   port's ``PORT_VLAN.pvid`` as its VID and ``PORT_VLAN.pcp`` as its priority.
   Frames leave with the tagging they arrived with.
+
+R-TAG editing
+~~~~~~~~~~~~~
+
+The R-TAG is six bytes: the EtherType ``0xF1C1``, two reserved bytes and
+the 16-bit sequence number, most significant byte first. Its place is frame
+byte 16 in a frame with a VLAN tag and byte 12 in an untagged frame. A frame
+carries an R-TAG when the two bytes at its place are ``0xF1C1``.
+
+A copy of a stream's frame leaving on a line port is edited as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - egress port
+     - frame without an R-TAG
+     - frame with an R-TAG
+   * - in ``ST_CFG0.rm_ports``
+     - unchanged
+     - R-TAG taken out, six bytes shorter
+   * - not in ``rm_ports``, stream with ``ST_CFG0.gen`` set
+     - R-TAG inserted at its place, with zero reserved bytes and the
+       frame's generated number, six bytes longer
+     - sequence number replaced by the generated number, length unchanged
+
+Every other copy, and every copy to port 8, leaves as it was received. A
+frame that ends inside the place of its R-TAG has only the bytes it holds
+taken out or replaced. A frame shorter than 60 bytes without FCS after
+editing is padded with zeros to 60, as host frames are. The FCS, and the
+fragments and mCRCs of a preemptable frame, cover the edited bytes.
 
 Forwarding
 ----------
@@ -376,7 +406,8 @@ corrected:
 ``ST_CFG1.reset_time`` sets the recovery reset timer in ticks of 8,192
 cycles, 0 turning it off. A stream whose last passed frame is at least that
 many ticks old returns to the state after a reset, which is counted in the
-resets counter. The check visits every stream once in 4,096 cycles, so a
+resets counter. A stream already in that state, with no frame passed since,
+is not reset again. The check visits every stream once in 4,096 cycles, so a
 stream resets between ``reset_time`` and ``reset_time`` plus one tick and
 4,096 cycles after its last passed frame. A commit of the entry also
 returns the stream to that state, without a count. After reset the
@@ -385,11 +416,6 @@ recovery state and the counters of every stream are zero.
 The history length must exceed the largest skew, in frames, between the
 paths of a stream. A path that lags by ``H`` frames or more finds its
 frames outside the window and counted as rogue.
-
-R-TAG editing applies to copies leaving on line ports. On each egress port
-in ``ST_CFG0.rm_ports`` the R-TAG is removed from the frames of the
-stream. On the other ports a generated stream's frames get an R-TAG with
-their generated number. Frames to port 8 leave as they were received.
 
 Credit-based shaping
 --------------------
@@ -592,7 +618,8 @@ Stream table access
      - write: [0] commit the staged entry at ``ST_INDEX``, [1] read the
        entry at ``ST_INDEX`` into the staging registers; read: [31] busy
 
-A write of ``ST_CMD`` with both bits set runs the commit only. A commit
+A write of ``ST_CMD`` with both bits set runs the commit only. A read of an
+entry that was never committed since reset returns zero. A commit
 replaces the whole entry in one cycle. Frames whose header is
 classified before that cycle use the old entry and later ones the new entry.
 
@@ -716,7 +743,9 @@ credit is held into the new range by the update of the next cycle. A commit
 that clears ``en`` sets the credit to zero. A write of ``CBS_CMD`` with both
 bits set runs the commit only, and a write while ``busy`` is set is
 ignored. ``CBS_HI`` must not be negative and ``CBS_LO`` must not be
-positive.
+positive. A command for a port number above 8 changes nothing, and its
+read returns zero. A host write to a staging register in the cycle in
+which a read answer arrives keeps the host's value.
 
 Port registers
 ~~~~~~~~~~~~~~

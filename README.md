@@ -25,37 +25,49 @@ its egress ports.
 - IEEE 802.3br MAC merge on every line port: SMD classification,
   reassembly of a preemptable frame across express frames, frame and
   fragment count checks, mCRC, verify and respond, preemption at legal
-  points for add_frag_size 0 to 3, hold and release, the standard's MAC
-  merge counters. A failed verify leaves all traffic express.
+  points for add_frag_size 0 to 3, hold and release, abort of a held frame
+  when MAC merge leaves the active state, the standard's MAC merge
+  counters. A failed verify leaves all traffic express.
 - Cut-through forwarding between ports of equal rate, and from a faster to
   a slower port, for frames received express and sent on the express
-  channel. A frame that ends bad after its start leaves with an inverted
-  FCS on the ports where it has started and is dropped where it has not.
+  channel. At 1 Gb/s the start word goes out on the buffer's promise that
+  the first data word follows in time. A frame that ends bad after its
+  start leaves with an inverted FCS on the ports where it has started and
+  is dropped where it has not.
 - Shared buffer with a fixed 18-slot wheel, three staging cells per
-  context, partial commits of open cells, a write bus to every read engine,
-  two read channels per port, free cells returned by the last reader, and
-  release of frames that no port accepted.
+  context, head cells taken before the first commit, partial commits of
+  open cells, a write bus to every read engine, two read channels per port,
+  free cells returned by the last reader, and release of frames that no
+  port accepted.
 - Classification: 256-entry exact-match stream table, 2,048-entry four-way
   hashed FDB with learning, aging, static entries and host access through
   one read-merge-write engine, PCP to class mapping, flooding, directed host
   frames.
-- FRER: sequence generation per stream, and vector recovery with a history
-  of 1 to 32, rollback of passed frames that end bad, duplicates held until
-  the passed copy ends, a reset-timer sweep and the standard's counters in
-  `ol_frer`. Recovery is tested in its unit bench and model only; its
-  registers and the R-TAG editor are not built.
+- IEEE 802.1CB FRER: sequence generation per stream, vector recovery with a
+  history of 1 to 32, rollback of passed frames that end bad, duplicates
+  held until the passed copy ends, the recovery reset timer, the standard's
+  seven counters per stream read through registers, and the R-TAG editor
+  in each transmit channel (insertion, replacement of the number, removal
+  with padding to the minimum size), which keeps cut-through and
+  preemption working.
 - Admission with best-effort reserves and per-port limits, eight class
   queues and 32 stream queues per egress port, strict priority with the
   least recently served queue first within a class, separately for the
   express and preemptable channels.
+- A credit-based shaper on each of the 288 stream queues, one accumulator
+  each updated every cycle, charged by the bytes that the transmitter
+  reports plus 20 per frame, stalled while its frame is held or the link is
+  down, with loCredit and hiCredit, configured through registers. Its rate
+  falls short when best-effort traffic shares the channel (known issues).
 - Transmit with fresh FCS, padding, the deficit idle count with lane 0 and
   lane 4 starts, and underrun and link-down endings.
-- AXI4-Lite registers and counters, MAC merge registers, host stream port
-  in both directions.
+- AXI4-Lite registers and 32-bit counters, MAC merge registers, stream
+  recovery counters, shaper registers, six interrupt causes, host stream
+  port in both directions.
 
-Not built yet: R-TAG insertion and removal, credit-based shaping, registers
-for recovery, and the full register set with 64-bit counters. See the known
-issues below.
+Not built yet: 64-bit counters, the full register set with shadowed FDB
+and configuration updates, and the C register header. See the known issues
+below.
 
 ## Layout
 
@@ -81,95 +93,107 @@ loop, undriven or multiply driven net, and `make synth` synthesizes the
 whole design at the slow corner. `make mutants` applies each planted fault
 of `dv/mutants/table.tsv` to a copy of the RTL and runs its test, and `make
 model` runs the two protocol models (outside CI). `.ci/run` installs what
-the flow needs and runs lint, elab, mutants and test. The tools behind each target are listed
-in `tools/README.rst`.
+the flow needs and runs lint, elab, mutants, test and test-vl. The tools
+behind each target are listed in `tools/README.rst`.
 
 In Verilator the runner builds the top-level testbench and each unit bench
-once (none of this runs in CI yet, see the known issues), and every test selects itself through `+test=` and its plusargs. Each
+once, and every test selects itself through `+test=` and its plusargs. Each
 run starts from a random initial state (`+verilator+rand+reset+2` with the
 seed of its line) with assertions on. The whole Verilator regression does
-not fit CI beside the simulator regression, so `make test-vl` runs the
-subset in `dv/verilator/ci_tests.txt` (short top-level tests that use every
-testbench model, all replays, and the CRC and classification unit benches),
-meant for CI, and `make test-vl-all` and `make coverage` run the rest. Coverage leaves out the testbench and the macro
-models in `rtl/sim`, and `dv/verilator/coverage.vlt` gives the reason for
-each.
+not fit CI beside the simulator regression, so CI runs `make test-vl`, the
+fixed subset in `dv/verilator/ci_tests.txt` (short top-level tests that use
+every testbench model, five replays, and the CRC and classification unit
+benches), and `make test-vl-all` and `make coverage` run every test.
+Coverage leaves out the testbench and the macro models in `rtl/sim`, and
+`dv/verilator/coverage.vlt` gives the reason for each.
 
 ## Measured results
 
 | figure | result | target | make target |
 |---|---|---|---|
-| regression in the simulator | 59 passed, 0 failed, 3 known failing (10 unit bench runs, 54 top-level runs) | every test passes | `make test` |
-| cut-through latency, every equal-rate port pair at every wheel phase (`ct_latency`) | 10 Gb/s 54, 5 Gb/s 58, 2.5 Gb/s 64 cycles worst; at 1 Gb/s up to 84 cycles (the test stops at its error limit) | at most 64 cycles | `make test` |
-| express start behind saturated preemptable queues (`mm_express_bound`), worst against the model's bound | add_frag_size 0: 55 of 61, 1: 71 of 88, 2: 58 of 116, 3: 86 of 143 cycles | bound plus 8 cycles | `make test` |
-| back-to-back 64-byte frames, egress rate against ingress line rate (`b2b64`) | 99.98% | 100% | `make test` |
-| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit | `ol_rx` -212.2 ps, `ol_qm` -95.8 ps, `ol_frer` -54.3 ps, `ol_tx` -41.0 ps, `ol_buf` +26.4 ps, `ol_cls` +132.3 ps, `ol_csr` +224.4 ps | 0 ps or more | `make synth` |
-| planted faults (mutants) killed by their test | 29 of 30, the other one waived as equivalent (two rows whose lines were rewritten were replaced by new draws) | 30 of 30, at most two waived | `make mutants` |
-| Verilator regression, at the revision before MAC merge and recovery | 28 of 29 top-level runs and 5 of 5 unit bench runs pass | every test passes | `make test-vl-all` |
-| line coverage of `rtl/` (Verilator line points) | 82.1% (1,681 of 2,047), measured before MAC merge and recovery were added | 90% | `make coverage` |
-| branch coverage of `rtl/` (Verilator branch points) | 88.1% (4,429 of 5,028), measured at the same revision | 90% | `make coverage` |
-
-Shaping accuracy and the no-loss target under full load are not measured
-yet, because shaping is not built.
+| regression in the simulator | 74 passed, 0 failed, 2 known failing (15 unit bench runs, 61 top-level runs) | every test passes | `make test` |
+| cut-through latency, every equal-rate port pair at every wheel phase (`ct_latency`) | 1 Gb/s 50, 2.5 Gb/s 64, 5 Gb/s 57, 10 Gb/s 54 cycles worst | at most 64 cycles | `make test` |
+| cut-through latency on an R-TAG removal port (`ct_latency_rtag`) | 10 Gb/s 57, 5 Gb/s 64 cycles worst; 2.5 Gb/s at least 75 and 1 Gb/s up to about 118 (the test stops at its error limit) | at most 64 cycles | `make test` |
+| express start behind saturated preemptable queues (`mm_express_bound`), worst against the model's bound | add_frag_size 0: 47 of 61, 1: 55 of 88, 2: 92 of 116, 3: 75 of 143 cycles | bound plus 8 cycles | `make test` |
+| shaped stream rate over 10,000 frames, unit bench of the shapers (`tb_ol_qm_shaper`, 64 to 1,522 bytes, 45 to 80% load) | within 0.004% of the idle slope, bursts within hiCredit | within 0.5% | `make test` |
+| shaped stream rate over 10,000 frames of 64 bytes with best-effort traffic at the top level (`cbs_rate`) | 0.21 bytes a cycle against a slope of 1.76 | within 0.5% | `make test` |
+| stream frames lost with eight line ports receiving back-to-back 65-byte frames at 10 Gb/s and the host port saturated (`loss_b2b65`) | 0 of 2,959; every best-effort loss counted in `ADM_DROP` | none lost | `make test` |
+| back-to-back 64-byte frames, egress rate against ingress line rate (`b2b64`) | 99.99% | 100% | `make test` |
+| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit | `ol_rx` -296.7 ps, `ol_buf` -242.0 ps, `ol_tx` -64.6 ps, `ol_qm` -58.4 ps, `ol_frer` +11.4 ps, `ol_csr` +194.5 ps, `ol_cls` +212.1 ps; +80.3 ps by the layout estimate; 1,240,442 cells | 0 ps or more | `make synth` |
+| planted faults (mutants) killed by their test | 29 of 30, the other one waived as equivalent; row 30 survived `random` after the queue changes and is run against `overload`, which kills it | 30 of 30, at most two waived | `make mutants` |
+| Verilator regression | CI subset (16 top-level runs, 2 unit benches) 19 of 19 pass at this revision; every test last ran at a revision of this release before the R-TAG editor and shapers (50 of 53 top-level runs, the 3 failing ones being the simulator's known failures then) | every test passes | `make test-vl`, `make test-vl-all` |
+| line coverage of `rtl/` (Verilator line points) | 82.1%, measured before MAC merge, recovery and shaping were added | 90% | `make coverage` |
+| branch coverage of `rtl/` (Verilator branch points) | 88.1%, measured at the same revision | 90% | `make coverage` |
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not built yet.
+Each line is a failing test, a missed target, a weakness found by reasoning
+or a feature not built yet.
 
-- The clock is not met (second attempt). `make synth` at the slow corner
-  misses 533 MHz by 212.2 ps in `ol_rx` (the MAC merge receive path from
-  the decoder to the learn record, depth 39), 95.8 ps in `ol_qm` (the
-  `link_up` inputs straight into the enqueue logic), 54.3 ps in `ol_frer`
-  (context to the record store, measured before its index guards; `ol_frer`
-  alone then gave +61.8 ps) and 41.0 ps in `ol_tx` (the emitter's source
-  select to the tail-byte register). The first attempt missed by 109.7 ps
-  in `ol_tx` and 41.2 ps in `ol_rx`; the old `link_up` path in `ol_rx` and
-  the transmit word queue path now meet it. The whole design is 944,257
-  cells. These figures use ideal clocks; no layout has been run.
-- The Verilator regression is not in CI. The testbench build was cut to
-  about 500 CPU seconds at the revision before MAC merge, but the new queue
-  selection logic in `ol_qm_port` makes Verilator's build of the present
-  revision take well over ten minutes, so this revision has not been run
-  in Verilator.
-- Cut-through latency at 1 Gb/s misses 64 cycles (`ct_latency.51`, up to
-  84 cycles). The descriptor path from queue management, the egress read
-  slot and the egress word time of 34 cycles add up past the budget
-  (doc/design.rst, Cut-through latency). 2.5 Gb/s meets it with no margin.
-  This is the first attempt at this target.
-- The R-TAG editor (insertion, removal, padding after removal) is not
-  built, so `ct_latency_rtag.55` and `ct_latency_rtag.56` fail.
-- Credit-based shaping is not built, and ol_tx does not yet tell queue
-  management that a frame is held, which the shaper stall will need.
-- FRER recovery runs in `ol_frer` but has no registers yet (stream reset
-  time, counters), so the reset timer is off at the top level and no
-  top-level test uses recovery. A duplicate held for a passed copy still
-  arriving is dropped if the next frame of its own context arrives first,
-  and a third overlapping copy of one sequence number is discarded; each
-  loses a frame only if the first copy then ends bad. Recovery needs a
-  history length larger than the path skew (doc/model.rst).
-- Registers: only the subset in `doc/interface.rst` exists. Counters are 32
-  bits and wrap, and the interrupt has three causes.
-- `b2b64` measures 99.98% of line rate where the earlier revision measured
-  100.00%; the cause is not known yet.
+- The clock is not met (third whole-design figures). `make synth` at the slow corner misses 533 MHz
+  by 296.7 ps in `ol_rx` (the registered receive word to the header
+  record's VID, depth 27), 242.0 ps in `ol_buf` (a context's close
+  candidate to the free cell count), 64.6 ps in `ol_tx` (the emitter's
+  source select to its output word) and 58.4 ps in `ol_qm` (the shaper
+  command register to a shaper's delta). These use ideal clocks and the
+  timing of the whole before repair; no layout has been run. Units
+  synthesized alone meet it with little margin (`ol_rx` +33.8 ps, `ol_frer`
+  +65.6 ps, `ol_tx` +49 ps before its last emitter change), except `ol_qm`
+  alone at -220.9 ps, from `m_desc_ready` into the least-recently-served
+  order. The first two attempts missed by 109.7 ps and 212.2 ps.
+- Shaping rate (`cbs_rate`, first attempt): a shaped queue may give its next
+  frame only after the previous one is fully charged, but a channel asks for
+  its next frame while the current one is still leaving, so a waiting
+  best-effort frame is taken every time and the stream alternates with
+  best-effort frames, far below its slope. Without other traffic the frames
+  of one 64-byte stream start at least 54 cycles apart, so one such stream
+  cannot exceed about 1.56 bytes a cycle (66% of 10 Gb/s). The unit bench,
+  whose transmitter model asks only when idle, meets 0.5%.
+- Cut-through latency on an R-TAG removal port misses 64 cycles at 2.5 and
+  1 Gb/s (`ct_latency_rtag.55`): such a copy needs each word one word time
+  later and gets no early start promise. This is the second attempt at the
+  latency target, after which 1 Gb/s on other ports meets it.
+- Worked out from the RTL, the cut-through latency can reach 65 cycles at
+  1 Gb/s and 68 at 2.5 Gb/s in rare combinations of transmit strobe phase
+  and slot timing that `ct_latency` does not produce. Queue management's 7
+  cycles from admission answer to descriptor leave this gap.
+- The Verilator regression at this revision is the CI subset only;
+  `make test-vl-all` last ran at a revision before the R-TAG editor,
+  shapers and early start, where it matched the simulator. The shaper unit
+  bench fails in Verilator only: queues 1 to 5 keep zero parameters after
+  their setup writes in its rate phase, cause not found.
+- Registers: 32-bit counters that wrap, no 64-bit counters, no shadowed
+  FDB or shaper staging beyond the one-cycle commits, no C register
+  header. A recovery counter copy can miss an event that `ol_frer` has
+  decided but still holds in its event queue.
+- FRER: a duplicate held for a passed copy still arriving is dropped if the
+  next frame of its own context arrives first, and a third overlapping copy
+  of one sequence number is discarded; each loses a frame only if the first
+  copy then ends bad. Recovery needs a history length larger than the path
+  skew (doc/model.rst). No top-level test aims a frame at the cycle of a
+  sweep reset of its stream.
+- The interface specification leaves these mode changes without a stated
+  outcome, and no test covers them: when channel selection sees MAC merge
+  active after the link comes up, whether hold set before MAC merge becomes
+  active counts in `MM_HOLD`, `PORT_CTRL.tx_en` cleared while a frame is
+  held, `MM_PRE_MASK` cleared for the class of a held frame,
+  `add_frag_size` changed during a preemptable frame, `MM_CTRL.rx_en` set
+  during an mPacket, and MAC merge disabled while a verify or respond is on
+  the line.
+- No top-level test makes two queues of one channel and class compete twice
+  in a row, so a planted fault in the least-recently-served order passes
+  the top-level tests (the queue checker asserts the order, and a bench
+  outside the project compared the rewritten order with the old one).
+- `b2b64` measures 99.99% of line rate where an earlier revision measured
+  100.00%; the cause is not known.
 - A cut-through copy taken from its queue one or two cycles before its
   frame ends bad is sent and stomped, although none of it has left.
 - Queue management keeps one bit per head cell (4,096 flops) for the end
-  status of frames, read by nine ports, about 12% of its gates.
-- Coverage is below the requirement (82.1% of line points, 88.1% of branch
-  points, at the revision before MAC merge), and has not been measured on
-  this revision. Formal proofs are not built.
-- `reset_traffic` fails in Verilator: the host model drops
-  `s_axis_tvalid` when the testbench reset rises, before the synchronized
-  reset reaches `ol_csr`, so the `m_s_axis_held` assumption fails. The
-  simulator run passes.
+  status of frames, and the shapers grow it to about 500,000 cells.
+- Coverage is below the requirement and was not measured at this revision.
+  Formal proofs are not built.
 - `size_sweep` runs each frame size at one of the 18 wheel phases. Every
   size at every phase is its `+full_sweep` option, which is not run in CI.
-- No top-level test yet sends a 69-byte express frame after every fragment
-  of a preemptable frame at 10 Gb/s (the worst case for preemptable
-  staging); the commit order that covers it is asserted in the buffer
-  checker.
-- A held preemptable frame aborted when MAC merge leaves the active state
-  is tested in the `ol_tx` unit bench only.
 - A fanout-zero frame is released one cell every two cycles by a single
   walker, so several released frames queue behind each other.
 - Layout, equivalence checking and gate-level simulation (`make pnr`) are
