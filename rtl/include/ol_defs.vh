@@ -262,7 +262,7 @@
 `define OL_RXEV_OVERSIZE 3
 `define OL_RXEV_CODE 4
 `define OL_RXEV_DROP 5
-`define OL_RXEV_W 11
+`define OL_RXEV_W 27
 
 // per-port configuration fields
 `define OL_PCP_MAP_W 24
@@ -329,6 +329,14 @@
 `define OL_RXEV_FRAG 9
 `define OL_RXEV_MM_DROP 10
 
+// receive drop cause with OL_RXEV_DROP, frame length with OL_RXEV_GOOD
+`define OL_RXEV_CAUSE 12:11
+`define OL_RXEV_LEN 26:13
+`define OL_RXDROP_W 2
+`define OL_RXDROP_DIS 2'd0
+`define OL_RXDROP_FULL 2'd1
+`define OL_RXDROP_BACKLOG 2'd2
+
 // transmit counter events, one strobe each per port
 `define OL_TXEV_FRAME 0
 `define OL_TXEV_UNDERRUN 1
@@ -336,7 +344,16 @@
 `define OL_TXEV_HOLD 3
 `define OL_TXEV_MM_DROP 4
 `define OL_TXEV_VERIFY_CHG 5
-`define OL_TXEV_W 6
+// bytes of the frame counted by OL_TXEV_FRAME, as it left
+`define OL_TXEV_LEN 19:6
+`define OL_TXEV_W 20
+
+// admission refusal kinds, one per refused copy and egress port
+`define OL_ADMK_W 2
+`define OL_ADMK_LINK 2'd0
+`define OL_ADMK_DESC 2'd1
+`define OL_ADMK_CELL 2'd2
+`define OL_ADMK_LIMIT 2'd3
 
 // prepared transmit word, ol_tx_feed to ol_tx_emit
 `define OL_TXE_DATA 63:0
