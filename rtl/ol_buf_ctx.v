@@ -203,7 +203,6 @@ module ol_buf_ctx #(
   reg           append_word;
   reg           mark_final;
   reg           overflow;
-  reg     [1:0] write_idx;
   integer       i;
 
   always @(*) begin
@@ -211,14 +210,12 @@ module ol_buf_ctx #(
     append_word = 1'b0;
     mark_final  = 1'b0;
     overflow    = 1'b0;
-    write_idx   = tail_idx;
     if (word_valid) begin
       if (word_start) begin
         if (count_reg == 2'd3) begin
           overflow = 1'b1;
         end else begin
           open_cell = 1'b1;
-          write_idx = open_idx;
         end
       end else if (in_frame_reg && !in_drop_reg) begin
         if (fill_reg[stage_of(tail_idx)] == CELL_FULL) begin
@@ -229,7 +226,6 @@ module ol_buf_ctx #(
             mark_final = word_end;
           end else begin
             open_cell = 1'b1;
-            write_idx = open_idx;
           end
         end else begin
           append_word = 1'b1;
@@ -242,11 +238,15 @@ module ol_buf_ctx #(
   end
 
   // staging data
+  // A new cell is opened at open_idx and a word is appended at tail_idx, so
+  // the word slot comes from the tail's fill in parallel with the decision.
+  wire [2:0] tail_slot = fill_reg[stage_of(tail_idx)][5:3];
+
   always @(posedge clk) begin
     if (open_cell) begin
-      data_reg[write_idx][`OL_WORD_W-1:0] <= word_data;
+      data_reg[open_idx][`OL_WORD_W-1:0] <= word_data;
     end else if (append_word) begin
-      data_reg[write_idx][fill_reg[stage_of(write_idx)][5:3]*`OL_WORD_W+:`OL_WORD_W] <= word_data;
+      data_reg[tail_idx][tail_slot*`OL_WORD_W+:`OL_WORD_W] <= word_data;
     end
   end
 
@@ -300,17 +300,17 @@ module ol_buf_ctx #(
 
       // new cell or word
       if (open_cell) begin
-        fill_reg[write_idx]  <= {3'd0, word_count};
-        comm_reg[write_idx]  <= 7'd0;
-        first_reg[write_idx] <= word_start;
-        final_reg[write_idx] <= word_end;
-        bad_reg[write_idx]   <= word_end && word_bad;
-        alloc_reg[write_idx] <= 1'b0;
+        fill_reg[open_idx]  <= {3'd0, word_count};
+        comm_reg[open_idx]  <= 7'd0;
+        first_reg[open_idx] <= word_start;
+        final_reg[open_idx] <= word_end;
+        bad_reg[open_idx]   <= word_end && word_bad;
+        alloc_reg[open_idx] <= 1'b0;
       end else if (append_word) begin
-        fill_reg[write_idx] <= fill_reg[stage_of(write_idx)] + {3'd0, word_count};
+        fill_reg[tail_idx] <= fill_reg[stage_of(tail_idx)] + {3'd0, word_count};
         if (word_end) begin
-          final_reg[write_idx] <= 1'b1;
-          bad_reg[write_idx]   <= word_bad;
+          final_reg[tail_idx] <= 1'b1;
+          bad_reg[tail_idx]   <= word_bad;
         end
       end else if (mark_final) begin
         final_reg[tail_idx] <= 1'b1;

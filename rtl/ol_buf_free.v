@@ -177,6 +177,22 @@ module ol_buf_free (
   end
 
   // ready cells, one push and up to two pops a cycle
+  // The take comes late from the commit decision, so every outcome is
+  // formed ahead and the take only selects one.
+  wire [2:0] rd_after[0:3];
+  wire [3:0] count_after[0:3];
+  wire [3:0] count_pushed = ready_count_reg + {3'd0, pick_valid_reg};
+
+  genvar t;
+  generate
+    for (t = 0; t < 4; t = t + 1) begin : g_take
+      localparam [2:0] TAKE_RD = t;
+      localparam [3:0] TAKE_COUNT = t;
+      assign rd_after[t] = ready_rd_reg + TAKE_RD;
+      assign count_after[t] = count_pushed - TAKE_COUNT;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (pick_valid_reg) begin
       ready_cell_reg[ready_wr_reg] <= pick_cell_reg;
@@ -192,8 +208,8 @@ module ol_buf_free (
       if (pick_valid_reg) begin
         ready_wr_reg <= ready_wr_reg + 3'd1;
       end
-      ready_rd_reg <= ready_rd_reg + {1'b0, take};
-      ready_count_reg <= ready_count_reg + {3'd0, pick_valid_reg} - {2'd0, take};
+      ready_rd_reg <= rd_after[take];
+      ready_count_reg <= count_after[take];
     end
   end
 
@@ -203,13 +219,26 @@ module ol_buf_free (
   // a cell can be taken ahead of a commit and still leave two for it
   assign avail_spare = ready_count_reg >= 4'd3;
 
-  // free count
+  // free count, with the take selecting among counts formed ahead
+  // Each count is kept as a net of its own, because synthesis would
+  // otherwise fold the four differences into one subtractor behind the take.
+  wire [`OL_CELL_CNT_W-1:0] freed = free_cells + {{(`OL_CELL_CNT_W - 1) {1'b0}}, free0_valid} +
+      {{(`OL_CELL_CNT_W - 1) {1'b0}}, free1_valid};
+  wire [`OL_CELL_CNT_W-1:0] free_after[0:3];
+
+  generate
+    for (t = 0; t < 4; t = t + 1) begin : g_free_take
+      localparam [`OL_CELL_CNT_W-1:0] TAKE_CELLS = t;
+      (* keep *) wire [`OL_CELL_CNT_W-1:0] count = freed - TAKE_CELLS;
+      assign free_after[t] = count;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (rst) begin
       free_cells <= CELLS[`OL_CELL_CNT_W-1:0];
     end else begin
-      free_cells <= free_cells + {{(`OL_CELL_CNT_W - 1) {1'b0}}, free0_valid} +
-          {{(`OL_CELL_CNT_W - 1) {1'b0}}, free1_valid} - {{(`OL_CELL_CNT_W - 2) {1'b0}}, take};
+      free_cells <= free_after[take];
     end
   end
 

@@ -160,6 +160,8 @@ module ol_rx_dec (
   wire mm_kind = kind_s || kind_c || kind_v || kind_r;
   wire cont_ok = open_seen && (frame_count == open_count_reg) && (frag_count == frag_expect_reg);
   wire take_records = (kind_e || (kind_s && mm_rx_en)) && base_ok;
+  // the smd in the word after a lane 4 start is always kind4
+  wire take4_records = ((kind4 == `OL_MPK_E) || ((kind4 == `OL_MPK_S) && mm_rx_en)) && base_ok;
   wire take_cont = kind_c && mm_rx_en && cont_ok;
   wire take_check = (kind_v || kind_r) && mm_rx_en;
   wire take = smd_now && (take_records || take_cont || take_check);
@@ -170,6 +172,10 @@ module ol_rx_dec (
   wire [LANES-1:0] lane_used = smd_word ? 8'hF0 : 8'hFF;
   wire [LANES-1:0] avail = ((in_frame && word && !abort) || smd_word) ? (~term_upto & lane_used) :
       {LANES{1'b0}};
+
+  // odd lanes of a word of the open frame, for the header capture
+  wire [3:0] open_odd = (in_frame && word && !abort) ?
+      ~{term_upto[7], term_upto[5], term_upto[3], term_upto[1]} : 4'd0;
 
   // lanes ahead of the terminate, thermometer to binary
   wire [LANES-1:0] lead = ~term_upto;
@@ -384,13 +390,15 @@ module ol_rx_dec (
   end
 
   assign cur_start4    = word && start4 && !start0;
-  assign cur_word      = (in_frame && word && records_reg) || (smd_word && take_records);
-  assign cur_end       = (frame_end && records_reg) || (smd_word && smd_ends && take_records);
+  assign cur_word      = (in_frame && word && records_reg) || (smd_high && take4_records);
+  assign cur_end       = (frame_end && records_reg) || (smd_ends && take4_records);
   assign cur_accept    = take && take_records;
   assign cur_preempt   = kind_s;
-  assign cur_avail_odd = {avail[7], avail[5], avail[3], avail[1]};
-  assign cur_index     = smd_word ? 3'd0 : index_reg;
-  assign cur_odd       = smd_word ? 1'b1 : odd_reg;
+  assign cur_avail_odd = open_odd;
+  // The SMD state always holds index 0 and the lane 4 alignment, so the
+  // header capture takes both from their registers.
+  assign cur_index     = index_reg;
+  assign cur_odd       = odd_reg;
 
   assign f_valid       = f_valid_reg;
   assign f_first       = f_first_reg;

@@ -52,9 +52,11 @@ module ol_rx_hdr #(
   reg preempt_reg;
 
   // frame bytes 0 to 17, 20 and 21, from this word or captured from earlier ones
+  // A slot is written in every cycle in which the word index points at it,
+  // with or without a word, and keeps the last write once the index moves
+  // on. Only a word moves the index, so the last write is the slot's byte.
   wire [8*SLOTS-1:0] view;
   wire [SLOTS-1:0] here;
-  wire [SLOTS-1:0] earlier;
 
   genvar slot;
   generate
@@ -68,8 +70,7 @@ module ol_rx_hdr #(
       wire [2:0] word_index = cur_odd ? ODD_INDEX[2:0] : EVEN_INDEX[2:0];
       wire [7:0] lane_byte = cur_odd ? s_rx_data[8*ODD_LANE+:8] : s_rx_data[8*EVEN_LANE+:8];
 
-      assign here[slot] = cur_word && (cur_index == word_index);
-      assign earlier[slot] = cur_index > word_index;
+      assign here[slot] = cur_index == word_index;
       assign view[8*slot+:8] = here[slot] ? lane_byte : capture_reg[8*slot+:8];
 
       always @(posedge clk) begin
@@ -80,31 +81,132 @@ module ol_rx_hdr #(
     end
   endgenerate
 
-  // bytes received so far, this word up to its terminate (odd lanes only)
-  wire have13 = earlier[13] || (here[13] && (cur_odd ? cur_avail_odd[0] : cur_avail_odd[2]));
-  wire have15 = earlier[15] || (here[15] && (cur_odd ? cur_avail_odd[1] : cur_avail_odd[3]));
-  wire have17 = earlier[17] || (here[17] && (cur_odd ? cur_avail_odd[2] : cur_avail_odd[0]));
-  wire have21 = earlier[SLOT21] || (here[SLOT21] && (cur_odd ? cur_avail_odd[0] : cur_avail_odd[2]));
+  // words passed
+  // These flags stand in for a compare with the index of the current word,
+  // which reaches only the bytes that arrive in it.
+  reg past_type_reg;
+  reg past_rtag_reg;
+  reg past_seq_reg;
+  wire [2:0] type_index = cur_odd ? 3'd2 : 3'd1;
+  wire [2:0] seq_index = cur_odd ? 3'd3 : 3'd2;
 
-  // vlan tag
-  wire vlan_tagged = have13 && (view[8*12+:8] == TPID_HIGH) && (view[8*13+:8] == TPID_LOW);
-  wire hdr_done = have13 && (!vlan_tagged || have15);
-  wire [`OL_VID_W-1:0] vid = vlan_tagged ? {view[8*14+:4], view[8*15+:8]} : cfg_pvid;
-  wire [`OL_PCP_W-1:0] pcp = vlan_tagged ? view[8*14+5+:3] : cfg_pcp;
+  always @(posedge clk) begin
+    if (rst || cur_accept) begin
+      past_type_reg <= 1'b0;
+      past_rtag_reg <= 1'b0;
+      past_seq_reg  <= 1'b0;
+    end else if (cur_word) begin
+      past_type_reg <= past_type_reg || (cur_index >= type_index);
+      past_rtag_reg <= past_rtag_reg || (cur_index >= 3'd2);
+      past_seq_reg  <= past_seq_reg || (cur_index >= seq_index);
+    end
+  end
+
+  // type fields
+  // Both bytes of a compared pair arrive in one word, in lanes 0 and 1 or 4
+  // and 5, so both lane pairs and the captured pair are compared.
+  wire [15:0] pair_low = s_rx_data[15:0];
+  wire [15:0] pair_high = s_rx_data[47:32];
+  wire low_tpid = pair_low == {TPID_LOW, TPID_HIGH};
+  wire high_tpid = pair_high == {TPID_LOW, TPID_HIGH};
+  wire low_rtag = pair_low == {RTAG_LOW, RTAG_HIGH};
+  wire high_rtag = pair_high == {RTAG_LOW, RTAG_HIGH};
+  wire captured_tpid = (capture_reg[8*12+:8] == TPID_HIGH) && (capture_reg[8*13+:8] == TPID_LOW);
+  wire captured_rtag12 = (capture_reg[8*12+:8] == RTAG_HIGH) && (capture_reg[8*13+:8] == RTAG_LOW);
+  wire captured_rtag16 = (capture_reg[8*16+:8] == RTAG_HIGH) && (capture_reg[8*17+:8] == RTAG_LOW);
+
+  // header and tag state of the current word
+  // It is worked out for each alignment, which selects last. Bytes 12 to 15
+  // are in word 1 of an even frame and word 2 of an odd one, bytes 16 and 17
+  // in word 2 and bytes 20 and 21 in word 2 or 3.
+  function [2:0] frame_state;
+    input past_type;
+    input past_rtag;
+    input past_seq;
+    input [3:0] avail_odd;
+    input type_word;
+    input rtag_word;
+    input seq_word;
+    input [1:0] lane13;
+    input [1:0] lane15;
+    input [1:0] lane17;
+    input [1:0] lane21;
+    input tpid;
+    input rtag_type;
+    input rtag_next;
+    reg have13;
+    reg have17;
+    reg have21;
+    reg vlan;
+    reg tag_in;
+    begin
+      have13 = past_type || (type_word && avail_odd[lane13]);
+      have17 = past_rtag || (rtag_word && avail_odd[lane17]);
+      have21 = past_seq || (seq_word && avail_odd[lane21]);
+      vlan = have13 && tpid;
+      tag_in = have13 && (vlan ? (have17 && (!rtag_next || have21)) : (!rtag_type || have17));
+      frame_state = {
+        past_type || (type_word && avail_odd[lane13] && (!tpid || avail_odd[lane15])),
+        tag_in,
+        tag_in && (vlan ? rtag_next : rtag_type)
+      };
+    end
+  endfunction
+
+  wire even_type_word = cur_index == 3'd1;
+  wire odd_type_word = cur_index == 3'd2;
+  wire even_tpid = even_type_word ? high_tpid : captured_tpid;
+  wire odd_tpid = odd_type_word ? low_tpid : captured_tpid;
+  wire [2:0] even_state = frame_state(
+      past_type_reg,
+      past_rtag_reg,
+      past_seq_reg,
+      cur_avail_odd,
+      even_type_word,
+      cur_index == 3'd2,
+      cur_index == 3'd2,
+      2'd2,
+      2'd3,
+      2'd0,
+      2'd2,
+      even_tpid,
+      even_type_word ? high_rtag : captured_rtag12,
+      (cur_index == 3'd2) ? low_rtag : captured_rtag16
+  );
+  wire [2:0] odd_state = frame_state(
+      past_type_reg,
+      past_rtag_reg,
+      past_seq_reg,
+      cur_avail_odd,
+      odd_type_word,
+      cur_index == 3'd2,
+      cur_index == 3'd3,
+      2'd0,
+      2'd1,
+      2'd2,
+      2'd0,
+      odd_tpid,
+      odd_type_word ? low_rtag : captured_rtag12,
+      (cur_index == 3'd2) ? high_rtag : captured_rtag16
+  );
+  wire [2:0] state = cur_odd ? odd_state : even_state;
+  wire hdr_done = state[2];
+  wire tag_done = state[1];
+  wire rtag = state[0];
+
+  // record fields
+  // Records are pushed only with bytes 12 and 13 in, so the fields take the
+  // type compare alone.
+  wire type_tpid = cur_odd ? odd_tpid : even_tpid;
+  wire [`OL_VID_W-1:0] vid = type_tpid ? {view[8*14+:4], view[8*15+:8]} : cfg_pvid;
+  wire [`OL_PCP_W-1:0] pcp = type_tpid ? view[8*14+5+:3] : cfg_pcp;
   wire [`OL_MAC_W-1:0] da = {
     view[8*0+:8], view[8*1+:8], view[8*2+:8], view[8*3+:8], view[8*4+:8], view[8*5+:8]
   };
   wire [`OL_MAC_W-1:0] sa = {
     view[8*6+:8], view[8*7+:8], view[8*8+:8], view[8*9+:8], view[8*10+:8], view[8*11+:8]
   };
-
-  // r-tag after the vlan tag or in place of the ethertype
-  wire rtag_untagged = (view[8*12+:8] == RTAG_HIGH) && (view[8*13+:8] == RTAG_LOW);
-  wire rtag_tagged = (view[8*16+:8] == RTAG_HIGH) && (view[8*17+:8] == RTAG_LOW);
-  wire tag_done = have13 && (vlan_tagged ? (have17 && (!rtag_tagged || have21)) :
-      (!rtag_untagged || have17));
-  wire rtag = tag_done && (vlan_tagged ? rtag_tagged : rtag_untagged);
-  wire [`OL_SEQ_W-1:0] seq = vlan_tagged ? {view[8*SLOT20+:8], view[8*SLOT21+:8]} :
+  wire [`OL_SEQ_W-1:0] seq = type_tpid ? {view[8*SLOT20+:8], view[8*SLOT21+:8]} :
       {view[8*16+:8], view[8*17+:8]};
 
   // record release
@@ -155,14 +257,30 @@ module ol_rx_hdr #(
     end
   end
 
+  // learn fields
+  // They are needed only after the frame's end, so they are taken from the
+  // captured bytes in the cycle after the records are sent, which keeps the
+  // late release decision off these registers. The frame cannot end or be
+  // replaced by another in that cycle.
+  wire [`OL_MAC_W-1:0] captured_sa = {
+    capture_reg[8*6+:8],
+    capture_reg[8*7+:8],
+    capture_reg[8*8+:8],
+    capture_reg[8*9+:8],
+    capture_reg[8*10+:8],
+    capture_reg[8*11+:8]
+  };
+  wire [`OL_VID_W-1:0] captured_vid = captured_tpid ?
+      {capture_reg[8*14+:4], capture_reg[8*15+:8]} : cfg_pvid;
+
   always @(posedge clk) begin
-    if (hdr_push && !preempt_reg) begin
-      frame_sa_reg  <= sa;
-      frame_vid_reg <= vid;
+    if (sent_reg && !preempt_reg) begin
+      frame_sa_reg  <= captured_sa;
+      frame_vid_reg <= captured_vid;
     end
-    if (hdr_push && preempt_reg) begin
-      preempt_sa_reg  <= sa;
-      preempt_vid_reg <= vid;
+    if (sent_reg && preempt_reg) begin
+      preempt_sa_reg  <= captured_sa;
+      preempt_vid_reg <= captured_vid;
     end
   end
 
@@ -173,7 +291,7 @@ module ol_rx_hdr #(
   assign hdr_rec[`OL_HDR_SA]      = sa;
   assign hdr_rec[`OL_HDR_VID]     = vid;
   assign hdr_rec[`OL_HDR_PCP]     = pcp;
-  assign hdr_rec[`OL_HDR_TAGGED]  = vlan_tagged;
+  assign hdr_rec[`OL_HDR_TAGGED]  = type_tpid;
   assign hdr_rec[`OL_HDR_SHORT]   = 1'b0;
   assign hdr_rec[`OL_HDR_PREEMPT] = preempt_reg;
   assign hdr_rec[`OL_HDR_DIR]     = {`OL_PORTS{1'b0}};

@@ -51,6 +51,7 @@ module ol_rx_join #(
   // reassembly of the preemptable context
   reg [`OL_WORD_W-1:0] rest_reg;
   reg [2:0] rest_count_reg;
+  reg [7:0] rest_hot_reg;
   reg [31:0] crc_reg;
   reg [`OL_LEN_W-1:0] len_reg;
   reg started_reg;
@@ -59,6 +60,7 @@ module ol_rx_join #(
   reg tail_valid_reg;
   reg [`OL_WORD_W-1:0] tail_data_reg;
   reg [`OL_BYTE_CNT_W-1:0] tail_count_reg;
+  reg [`OL_LEN_W-1:0] tail_len_reg;
   reg [31:0] tail_check_reg;
   reg tail_cut_reg;
   reg tail_code_reg;
@@ -66,12 +68,12 @@ module ol_rx_join #(
 
   reg [`OL_LEN_W-1:0] max_len_reg;
   reg [`OL_LEN_W-1:0] limit_reg;
-  reg [`OL_LEN_W-1:0] full_limit_reg;
-  reg limit_small_reg;
   reg trunc_reg;
+  reg over_reg;
 
   wire [31:0] crc_word;
   wire [31:0] crc_status;
+  wire [31:0] crc_tail;
   wire [`OL_RXEV_W:0] final_status;
   wire [`OL_RXEV_W:0] tail_status;
   wire [`OL_RXEV_W-1:0] final_event = final_status[`OL_RXEV_W-1:0];
@@ -80,17 +82,17 @@ module ol_rx_join #(
   wire tail_bad = tail_status[`OL_RXEV_W];
   always @(posedge clk) begin
     if (rst) begin
-      max_len_reg     <= `OL_DEF_MAX_FRAME;
-      limit_reg       <= `OL_DEF_MAX_FRAME - FCS_BYTES;
-      full_limit_reg  <= `OL_DEF_MAX_FRAME - FCS_BYTES - WORD_BYTES;
-      limit_small_reg <= 1'b0;
+      max_len_reg <= `OL_DEF_MAX_FRAME;
+      limit_reg   <= `OL_DEF_MAX_FRAME - FCS_BYTES;
     end else begin
-      max_len_reg     <= cfg_max_len;
-      limit_reg       <= (max_len_reg > FCS_BYTES) ? max_len_reg - FCS_BYTES : {`OL_LEN_W{1'b0}};
-      full_limit_reg  <= (limit_reg > WORD_BYTES) ? limit_reg - WORD_BYTES : {`OL_LEN_W{1'b0}};
-      limit_small_reg <= limit_reg < WORD_BYTES;
+      max_len_reg <= cfg_max_len;
+      limit_reg   <= (max_len_reg > FCS_BYTES) ? max_len_reg - FCS_BYTES : {`OL_LEN_W{1'b0}};
     end
   end
+
+  wire [`OL_LEN_W-1:0] full_limit = (limit_reg > WORD_BYTES) ? limit_reg - WORD_BYTES :
+      {`OL_LEN_W{1'b0}};
+  wire limit_small = limit_reg < WORD_BYTES;
 
   // input bytes ahead of the carried rest
   wire [`OL_BYTE_CNT_W-1:0] in_count = w_word[`OL_DW_CNT];
@@ -104,17 +106,58 @@ module ol_rx_join #(
   end
 
   wire [`OL_WORD_W-1:0] in_data = w_word[`OL_DW_DATA] & in_mask;
-  reg  [`OL_WORD_W-1:0] rest_mask;
+
+  // bytes of the end word
+  reg [`OL_WORD_W-1:0] end_mask;
 
   always @(*) begin
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      rest_mask[8*lane+:8] = (lane < rest_count_reg) ? 8'hFF : 8'h00;
+      end_mask[8*lane+:8] = (lane < e_count) ? 8'hFF : 8'h00;
     end
   end
 
-  wire [2*`OL_WORD_W-1:0] joined = ({{`OL_WORD_W{1'b0}}, in_data} << (8 * rest_count_reg)) |
-      {{`OL_WORD_W{1'b0}}, rest_reg & rest_mask};
-  wire [`OL_BYTE_CNT_W:0] total = {2'b00, rest_count_reg} + {1'b0, in_count};
+  // The rest count is also held one-hot, which steers the byte moves and
+  // masks, so that the binary count drives only the sums and compares.
+  reg [`OL_WORD_W-1:0] rest_mask;
+  reg [2*`OL_WORD_W-1:0] in_moved;
+  reg [`OL_WORD_W-1:0] end_moved;
+  integer rest;
+
+  always @(*) begin
+    rest_mask = {`OL_WORD_W{1'b0}};
+    in_moved  = {2 * `OL_WORD_W{1'b0}};
+    end_moved = {`OL_WORD_W{1'b0}};
+    for (rest = 1; rest < 8; rest = rest + 1) begin
+      if (rest_hot_reg[rest]) begin
+        rest_mask = {`OL_WORD_W{1'b1}} >> (8 * (8 - rest));
+      end
+    end
+    for (rest = 0; rest < 8; rest = rest + 1) begin
+      if (rest_hot_reg[rest]) begin
+        in_moved  = in_moved | ({{`OL_WORD_W{1'b0}}, in_data} << (8 * rest));
+        end_moved = end_moved | ((e_data & end_mask) << (8 * rest));
+      end
+    end
+  end
+
+  wire [2*`OL_WORD_W-1:0] joined = in_moved | {{`OL_WORD_W{1'b0}}, rest_reg & rest_mask};
+  wire [`OL_BYTE_CNT_W-1:0] total = {1'b0, rest_count_reg} + in_count;
+
+  // whether the end word (e_count bytes) fills the word after the carried
+  // rest, and whether it spills into a second one, by compares per rest count
+  reg end_fill;
+  reg end_spill;
+
+  always @(*) begin
+    end_fill  = 1'b0;
+    end_spill = 1'b0;
+    for (rest = 0; rest < 8; rest = rest + 1) begin
+      if (rest_hot_reg[rest]) begin
+        end_fill  = e_count >= FULL_COUNT - rest[`OL_BYTE_CNT_W-1:0];
+        end_spill = e_count > FULL_COUNT - rest[`OL_BYTE_CNT_W-1:0];
+      end
+    end
+  end
 
   // a preemptable mPacket ending here
   wire p_end = e_valid && e_preempt && !e_check;
@@ -126,17 +169,14 @@ module ol_rx_join #(
   wire p_final_word = p_last && p_final;
   // A frame is cut at the last word that stays within the longest frame, and
   // its end word then holds no bytes.
-  wire over = limit_small_reg || (len_reg > full_limit_reg);
-  wire cut_now = trunc_reg || over;
-  wire p_two = p_final_word && (total > {1'b0, FULL_COUNT}) && !cut_now;
-  wire p_trunc = p_word && cut_now && (p_mid || total >= {1'b0, FULL_COUNT});
+  wire cut_now = trunc_reg || over_reg;
+  wire p_two = p_final_word && end_spill && !cut_now;
+  wire p_trunc = p_word && cut_now && (p_mid || end_fill);
 
   // words out of the preemptable context, one a cycle
   reg out_valid;
   reg out_free;
   reg [`OL_DW_W-1:0] out_word;
-  reg [`OL_BYTE_CNT_W-1:0] crc_count;
-  reg [`OL_WORD_W-1:0] crc_data;
 
   wire close_now = (close || close_pend_reg) && !w_valid && !tail_valid_reg && open_reg;
 
@@ -144,8 +184,6 @@ module ol_rx_join #(
     out_valid = w_valid;
     out_free  = w_cont;
     out_word  = w_word;
-    crc_count = {`OL_BYTE_CNT_W{1'b0}};
-    crc_data  = joined[`OL_WORD_W-1:0];
     if (tail_valid_reg) begin
       out_valid             = 1'b1;
       out_free              = 1'b1;
@@ -175,12 +213,10 @@ module ol_rx_join #(
         out_valid            = !cut_now;
         out_word[`OL_DW_CNT] = FULL_COUNT;
         out_word[`OL_DW_END] = 1'b0;
-        crc_count            = cut_now ? {`OL_BYTE_CNT_W{1'b0}} : FULL_COUNT;
       end else if (!p_final) begin
-        out_valid            = total >= {1'b0, FULL_COUNT} && !cut_now;
+        out_valid            = end_fill && !cut_now;
         out_word[`OL_DW_CNT] = FULL_COUNT;
         out_word[`OL_DW_END] = 1'b0;
-        crc_count            = out_valid ? FULL_COUNT : {`OL_BYTE_CNT_W{1'b0}};
       end else if (p_trunc) begin
         out_word[`OL_DW_CNT] = {`OL_BYTE_CNT_W{1'b0}};
         out_word[`OL_DW_END] = 1'b1;
@@ -188,22 +224,20 @@ module ol_rx_join #(
       end else if (p_two) begin
         out_word[`OL_DW_CNT] = FULL_COUNT;
         out_word[`OL_DW_END] = 1'b0;
-        crc_count            = FULL_COUNT;
       end else begin
-        out_word[`OL_DW_CNT] = total[`OL_BYTE_CNT_W-1:0];
+        out_word[`OL_DW_CNT] = total;
         out_word[`OL_DW_END] = 1'b1;
         out_word[`OL_DW_BAD] = final_bad;
-        crc_count            = total[`OL_BYTE_CNT_W-1:0];
       end
     end
   end
 
   // crc over the stored bytes of the frame, and its check at the end
-
+  // The running crc advances only by a full word, so its count is fixed.
   ol_crc32_64 u_crc_word (
       .crc_in (crc_reg),
-      .data   (crc_data),
-      .count  (crc_count),
+      .data   (joined[`OL_WORD_W-1:0]),
+      .count  (FULL_COUNT),
       .crc_out(crc_word)
   );
 
@@ -211,50 +245,54 @@ module ol_rx_join #(
   // It is worked out apart from the word path, so that no middle-word
   // decision lies ahead of the crc check. A first fragment dropped whole adds
   // no bytes.
-  reg [`OL_WORD_W-1:0] end_mask;
-
-  always @(*) begin
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      end_mask[8*lane+:8] = (lane < e_count) ? 8'hFF : 8'h00;
-    end
-  end
-
-  wire [`OL_WORD_W-1:0] end_joined = ((e_data & end_mask) << (8 * rest_count_reg)) |
-      (rest_reg & rest_mask);
-  wire [`OL_BYTE_CNT_W:0] end_total = {2'b00, rest_count_reg} + {1'b0, e_count};
-  wire end_trunc = e_keep && cut_now && (end_total >= {1'b0, FULL_COUNT});
+  wire [`OL_WORD_W-1:0] end_joined = end_moved | (rest_reg & rest_mask);
+  wire [`OL_BYTE_CNT_W-1:0] end_total = {1'b0, rest_count_reg} + e_count;
+  wire end_trunc = e_keep && cut_now && end_fill;
   wire end_none = !e_keep || end_trunc;
 
-  // the tail word of a two-word end shares the checker a cycle later
-  wire [`OL_WORD_W-1:0] status_data = tail_valid_reg ? tail_data_reg : end_joined;
-  wire [`OL_BYTE_CNT_W-1:0] status_count = tail_valid_reg ? tail_count_reg :
-      end_total[`OL_BYTE_CNT_W-1:0];
-
+  // The tail word of a two-word end has a checker of its own, which keeps
+  // the tail select out of the end word's check.
   ol_crc32_64 u_crc_status (
       .crc_in (crc_reg),
-      .data   (status_data),
-      .count  (status_count),
+      .data   (end_joined),
+      .count  (end_total),
       .crc_out(crc_status)
   );
 
-  // an end that adds no bytes keeps the running crc and length
-  wire [31:0] crc_end = end_none ? crc_reg : crc_status;
-  wire [`OL_LEN_W-1:0] len_word = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W) {1'b0}}, crc_count};
-  wire [`OL_LEN_W-1:0] len_all = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W) {1'b0}},
-      end_total[`OL_BYTE_CNT_W-1:0]};
-  wire [`OL_LEN_W-1:0] len_end = end_none ? len_reg : len_all;
-  wire [`OL_LEN_W-1:0] len_tail = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W) {1'b0}}, tail_count_reg};
+  ol_crc32_64 u_crc_tail (
+      .crc_in (crc_reg),
+      .data   (tail_data_reg),
+      .count  (tail_count_reg),
+      .crc_out(crc_tail)
+  );
+
+  // An end that adds no bytes keeps the running crc and length. The checks
+  // of both outcomes are made apart, so whether the end adds bytes only
+  // selects. Their results are kept as nets, because synthesis would
+  // otherwise share one compare behind that select.
+  wire [`OL_LEN_W-1:0] len_step = len_reg + WORD_BYTES;
+  wire [`OL_BYTE_CNT_W:0] end_fcs = {1'b0, end_total} + FCS_BYTES[`OL_BYTE_CNT_W:0];
+  wire [`OL_LEN_W-1:0] frame_len_none = len_reg + FCS_BYTES;
+  wire [`OL_LEN_W-1:0] frame_len_all = len_reg + {{(`OL_LEN_W - `OL_BYTE_CNT_W - 1) {1'b0}}, end_fcs};
+  (* keep *) wire runt_none = frame_len_none < MIN_FRAME;
+  (* keep *) wire runt_all = frame_len_all < MIN_FRAME;
+  (* keep *) wire oversize_none = frame_len_none > max_len_reg;
+  (* keep *) wire oversize_all = frame_len_all > max_len_reg;
+  (* keep *) wire fcs_bad_none = ~crc_reg != e_check_bytes;
+  (* keep *) wire fcs_bad_all = ~crc_status != e_check_bytes;
+  wire end_runt = end_none ? runt_none : runt_all;
+  wire end_oversize = trunc_reg || end_trunc || (end_none ? oversize_none : oversize_all);
+  wire end_fcs_bad = end_none ? fcs_bad_none : fcs_bad_all;
 
   // end status of a reassembled frame, first applicable cause
   function [`OL_RXEV_W:0] frame_status;
     input code;
     input cut;
-    input [31:0] crc_value;
-    input [31:0] check_value;
-    input [`OL_LEN_W-1:0] stored;
-    input [`OL_LEN_W-1:0] max_len;
-    input trunc;
+    input runt;
+    input oversize;
+    input fcs_bad;
     input multi;
+    input [`OL_LEN_W-1:0] frame_len;
     reg [`OL_RXEV_W-1:0] status;
     begin
       status = {`OL_RXEV_W{1'b0}};
@@ -262,15 +300,16 @@ module ol_rx_join #(
         status[`OL_RXEV_MM_DROP] = 1'b1;
       end else if (code) begin
         status[`OL_RXEV_CODE] = 1'b1;
-      end else if (stored + FCS_BYTES < MIN_FRAME) begin
+      end else if (runt) begin
         status[`OL_RXEV_RUNT] = 1'b1;
-      end else if (trunc || stored + FCS_BYTES > max_len) begin
+      end else if (oversize) begin
         status[`OL_RXEV_OVERSIZE] = 1'b1;
-      end else if (~crc_value != check_value) begin
+      end else if (fcs_bad) begin
         status[`OL_RXEV_FCS] = 1'b1;
       end else begin
         status[`OL_RXEV_GOOD] = 1'b1;
         status[`OL_RXEV_ASSY_OK] = multi;
+        status[`OL_RXEV_LEN] = frame_len;
       end
       frame_status = {!status[`OL_RXEV_GOOD], status};
     end
@@ -279,22 +318,20 @@ module ol_rx_join #(
   assign final_status = frame_status(
       e_code,
       e_cut,
-      crc_end,
-      e_check_bytes,
-      len_end,
-      max_len_reg,
-      trunc_reg || end_trunc,
-      multi_reg || e_cont
+      end_runt,
+      end_oversize,
+      end_fcs_bad,
+      multi_reg || e_cont,
+      end_none ? frame_len_none : frame_len_all
   );
   assign tail_status = frame_status(
       tail_code_reg,
       tail_cut_reg,
-      crc_status,
-      tail_check_reg,
-      len_tail,
-      max_len_reg,
-      1'b0,
-      multi_reg
+      tail_len_reg < MIN_FRAME,
+      tail_len_reg > max_len_reg,
+      ~crc_tail != tail_check_reg,
+      multi_reg,
+      tail_len_reg
   );
   // A first fragment that ends before its records are sent leaves no words.
   // A non-final one is an assembly error, a final one is counted like an
@@ -316,6 +353,7 @@ module ol_rx_join #(
       end else begin
         event_next = final_event;
         event_next[`OL_RXEV_GOOD] = 1'b0;
+        event_next[`OL_RXEV_LEN] = {`OL_LEN_W{1'b0}};
       end
     end else if (p_final_word && !p_two) begin
       event_next = final_event;
@@ -324,14 +362,43 @@ module ol_rx_join #(
   end
 
   // reassembly state
+  // A word advances the running crc and length only as a full word, so the
+  // advance is worked out from the word kind and the end registers alone,
+  // and the cut test of the next length is formed from the length choices
+  // and the next limits.
+  wire restart = tail_valid_reg || close_now || (p_word ? (p_final_word && !p_two) : dropped_first);
+  wire end_advance = p_final ? end_spill : end_fill;
+  wire advance = !tail_valid_reg && !cut_now && (p_mid || (p_last && end_advance));
+  wire over_zero = limit_small;
+  wire over_same = limit_small || (len_reg > full_limit);
+  wire over_step = limit_small || (len_step > full_limit);
   wire [`OL_WORD_W-1:0] rest_next = joined[2*`OL_WORD_W-1:`OL_WORD_W];
 
   always @(posedge clk) begin
     if (rst) begin
+      crc_reg     <= CRC_INIT;
+      len_reg     <= {`OL_LEN_W{1'b0}};
+      over_reg    <= 1'b0;
+      started_reg <= 1'b0;
+    end else if (restart) begin
+      crc_reg     <= CRC_INIT;
+      len_reg     <= {`OL_LEN_W{1'b0}};
+      over_reg    <= over_zero;
+      started_reg <= 1'b0;
+    end else if (advance) begin
+      crc_reg     <= crc_word;
+      len_reg     <= len_step;
+      over_reg    <= over_step;
+      started_reg <= 1'b1;
+    end else begin
+      over_reg <= over_same;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
       rest_count_reg <= 3'd0;
-      crc_reg        <= CRC_INIT;
-      len_reg        <= {`OL_LEN_W{1'b0}};
-      started_reg    <= 1'b0;
+      rest_hot_reg   <= 8'd1;
       open_reg       <= 1'b0;
       multi_reg      <= 1'b0;
       tail_valid_reg <= 1'b0;
@@ -347,50 +414,39 @@ module ol_rx_join #(
       tail_valid_reg <= p_two;
       if (tail_valid_reg || close_now) begin
         rest_count_reg <= 3'd0;
-        crc_reg        <= CRC_INIT;
-        len_reg        <= {`OL_LEN_W{1'b0}};
-        started_reg    <= 1'b0;
+        rest_hot_reg   <= 8'd1;
         open_reg       <= 1'b0;
         multi_reg      <= 1'b0;
       end else if (p_word) begin
         open_reg <= !p_final_word || p_two;
         if (p_final_word && !p_two) begin
           rest_count_reg <= 3'd0;
-          crc_reg        <= CRC_INIT;
-          len_reg        <= {`OL_LEN_W{1'b0}};
-          started_reg    <= 1'b0;
+          rest_hot_reg   <= 8'd1;
           multi_reg      <= 1'b0;
-        end else begin
-          if (out_valid) begin
-            crc_reg     <= crc_word;
-            len_reg     <= len_word;
-            started_reg <= 1'b1;
-          end
-          if (p_last && !p_final) begin
-            rest_count_reg <= total[2:0];
-            multi_reg      <= 1'b1;
-          end
+        end else if (p_last && !p_final) begin
+          rest_count_reg <= total[2:0];
+          rest_hot_reg   <= 8'd1 << total[2:0];
+          multi_reg      <= 1'b1;
         end
       end else if (dropped_first) begin
         rest_count_reg <= 3'd0;
-        crc_reg        <= CRC_INIT;
-        len_reg        <= {`OL_LEN_W{1'b0}};
-        started_reg    <= 1'b0;
+        rest_hot_reg   <= 8'd1;
         open_reg       <= 1'b0;
         multi_reg      <= 1'b0;
       end
     end
   end
 
-  wire rest_short = p_last && !p_final && (total < {1'b0, FULL_COUNT});
+  wire rest_short = p_last && !p_final && !end_fill;
 
   always @(posedge clk) begin
     if (p_word) begin
       rest_reg <= rest_short ? joined[`OL_WORD_W-1:0] : rest_next;
     end
     if (p_two) begin
+      tail_len_reg   <= frame_len_all;
       tail_data_reg  <= rest_next;
-      tail_count_reg <= total[`OL_BYTE_CNT_W-1:0] - FULL_COUNT;
+      tail_count_reg <= total - FULL_COUNT;
       tail_check_reg <= e_check_bytes;
       tail_code_reg  <= e_code;
       tail_cut_reg   <= e_cut;

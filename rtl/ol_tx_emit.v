@@ -265,23 +265,37 @@ module ol_tx_emit (
     head_reg <= source_entry;
   end
 
-  wire from_express = (src_reg == SRC_EXPRESS);
-  wire [`OL_TXE_W-1:0] head = from_express ? e_entry : head_reg;
+  // The source of the word on its way out is kept one-hot, and the express and
+  // held words are each laid out in full, so the source selects only the
+  // finished bytes.
+  reg src_express_reg;
+  reg src_preempt_reg;
+  reg src_verify_reg;
+  wire from_express = src_express_reg;
+  wire from_preempt = src_preempt_reg;
+  wire from_verify = src_verify_reg;
   wire head_valid = from_express ? e_valid : head_valid_reg;
 
-  wire [63:0] head_data = head[`OL_TXE_DATA];
-  wire [3:0] head_count = head[`OL_TXE_CNT];
-  wire head_last = head[`OL_TXE_LAST];
-  wire head_bad = head[`OL_TXE_BAD];
-  wire [31:0] head_crc = head[`OL_TXE_CRC];
-  wire [31:0] head_fcs = head_bad ? head_crc : ~head_crc;
-  wire from_preempt = (src_reg == SRC_PREEMPT);
-  wire from_verify = (src_reg == SRC_VERIFY);
+  wire [63:0] e_data = e_entry[`OL_TXE_DATA];
+  wire [3:0] e_count = e_entry[`OL_TXE_CNT];
+  wire e_last = e_entry[`OL_TXE_LAST];
+  wire e_bad = e_entry[`OL_TXE_BAD];
+  wire [31:0] e_fcs = e_bad ? e_entry[`OL_TXE_CRC] : ~e_entry[`OL_TXE_CRC];
+  wire [63:0] h_data = head_reg[`OL_TXE_DATA];
+  wire [3:0] h_count = head_reg[`OL_TXE_CNT];
+  wire h_last = head_reg[`OL_TXE_LAST];
+  wire h_bad = head_reg[`OL_TXE_BAD];
+  wire [31:0] h_fcs = h_bad ? head_reg[`OL_TXE_CRC] : ~head_reg[`OL_TXE_CRC];
+
+  wire [31:0] head_high = from_express ? e_data[63:32] : h_data[63:32];
+  wire head_last = from_express ? e_last : h_last;
+  wire head_bad = from_express ? e_bad : h_bad;
 
   // a preemptable word ends its fragment when the point after it is legal and express or hold waits
   wire split = from_preempt && p_mode_reg && preempt_reg && p_legal;
-  wire word_last = head_last || split;
-  wire [31:0] end_check = split ? p_mcrc : head_fcs;
+  wire h_word_last = h_last || split;
+  wire [31:0] h_check = split ? p_mcrc : h_fcs;
+  wire word_last = from_express ? e_last : h_word_last;
   wire word_done = head_last && !head_bad && !from_verify;
 
   wire [63:0] word_start_low = {smd_byte, preamble_byte, {1{`OL_XG_PREAMBLE}}, START_LOW_HEAD};
@@ -296,32 +310,71 @@ module ol_tx_emit (
   wire early_low = start_ok && out_idle_reg && (gap_reg >= gap_need + WORD_BYTES);
   wire early_high = start_ok && out_idle_reg && (gap_reg >= gap_need + HALF_BYTES);
 
-  // byte stream of the head entry behind the carry, with the check and terminate after the last byte
-  wire [4:0] data_bytes = {1'b0, head_count} + (high_reg ? HALF_BYTES : 5'd0);
-  wire [4:0] end_bytes = data_bytes + FCS_BYTES;
-  wire [95:0] body = high_reg ? {head_data, carry_reg} : {32'd0, head_data};
-  reg [127:0] stream;
-  reg [7:0] stream_ctrl;
-  reg [4:0] check_index;
-  integer lane;
-
-  always @(*) begin
-    for (lane = 0; lane < 16; lane = lane + 1) begin
-      check_index = lane[4:0] - data_bytes;
-      if (lane < 12 && (!word_last || lane[4:0] < data_bytes)) begin
-        stream[8*lane+:8] = body[8*(lane%12)+:8];
-      end else if (check_index < FCS_BYTES) begin
-        stream[8*lane+:8] = end_check[8*check_index[1:0]+:8];
-      end else if (check_index == FCS_BYTES) begin
-        stream[8*lane+:8] = `OL_XG_TERM;
-      end else begin
-        stream[8*lane+:8] = `OL_XG_IDLE;
+  // byte stream of a word behind the carry, with the check and terminate after the last byte
+  // The byte count is taken as a thermometer (more[i] is set while more than
+  // i bytes are in), so every lane is picked without an add or subtract.
+  function [135:0] line_of;
+    input [63:0] data;
+    input [3:0] count;
+    input last;
+    input [31:0] check;
+    input high;
+    input [31:0] carry;
+    reg [15:0] count_more;
+    reg [15:0] more;
+    reg [15:0] at;
+    reg [95:0] body;
+    integer pos;
+    reg [135:0] result;
+    integer k;
+    begin
+      for (pos = 0; pos < 16; pos = pos + 1) begin
+        count_more[pos] = {1'b0, count} > pos[4:0];
       end
+      more = high ? {count_more[11:0], 4'hF} : count_more;
+      at = more ^ {more[14:0], 1'b1};
+      body = high ? {data, carry} : {32'd0, data};
+      for (pos = 0; pos < 16; pos = pos + 1) begin
+        result[8*pos+:8] = `OL_XG_IDLE;
+      end
+      for (pos = 4; pos < 16; pos = pos + 1) begin
+        if (at[pos-4]) begin
+          result[8*pos+:8] = `OL_XG_TERM;
+        end
+      end
+      for (k = 0; k < 4; k = k + 1) begin
+        for (pos = k; pos < 16; pos = pos + 1) begin
+          if (at[pos-k]) begin
+            result[8*pos+:8] = check[8*k+:8];
+          end
+        end
+      end
+      for (pos = 0; pos < 12; pos = pos + 1) begin
+        if (!last || more[pos]) begin
+          result[8*pos+:8] = body[8*pos+:8];
+        end
+      end
+      for (pos = 0; pos < 8; pos = pos + 1) begin
+        result[128+pos] = 1'b0;
+      end
+      for (pos = 4; pos < 8; pos = pos + 1) begin
+        result[128+pos] = last && !more[pos-4];
+      end
+      line_of = result;
     end
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      stream_ctrl[lane] = word_last && (lane[4:0] >= end_bytes);
-    end
-  end
+  endfunction
+
+  // Both lines are kept as nets, because synthesis would otherwise move the
+  // source select in front of the shared line logic.
+  (* keep *) wire [135:0] e_line = line_of(e_data, e_count, e_last, e_fcs, high_reg, carry_reg);
+  (* keep *) wire [135:0] h_line = line_of(h_data, h_count, h_word_last, h_check, high_reg, carry_reg);
+  wire [4:0] e_end_bytes = {1'b0, e_count} + (high_reg ? HALF_BYTES : 5'd0) + FCS_BYTES;
+  wire [4:0] h_end_bytes = {1'b0, h_count} + (high_reg ? HALF_BYTES : 5'd0) + FCS_BYTES;
+  wire [135:0] line = from_express ? e_line : h_line;
+  wire [127:0] stream = line[127:0];
+  wire [7:0] stream_ctrl = line[135:128];
+  wire [4:0] end_bytes = from_express ? e_end_bytes : h_end_bytes;
+  integer lane;
 
   // tail word
   reg [63:0] tail_word;
@@ -511,7 +564,7 @@ module ol_tx_emit (
     if (load_word) begin
       out_data_next    = stream[63:0];
       out_ctrl_next    = stream_ctrl;
-      carry_next       = head_data[63:32];
+      carry_next       = head_high;
       emit_pop         = 1'b1;
       verify_word_next = verify_word_reg + {2'd0, from_verify};
       if (split) begin
@@ -563,6 +616,9 @@ module ol_tx_emit (
       e_drain_reg        <= 1'b0;
       p_drain_reg        <= 1'b0;
       src_reg            <= SRC_EXPRESS;
+      src_express_reg    <= 1'b1;
+      src_preempt_reg    <= 1'b0;
+      src_verify_reg     <= 1'b0;
       verify_word_reg    <= 3'd0;
       p_held_reg         <= 1'b0;
       p_mode_reg         <= 1'b0;
@@ -588,6 +644,9 @@ module ol_tx_emit (
       e_drain_reg        <= e_drain_next;
       p_drain_reg        <= p_drain_next;
       src_reg            <= src_next;
+      src_express_reg    <= src_next == SRC_EXPRESS;
+      src_preempt_reg    <= src_next == SRC_PREEMPT;
+      src_verify_reg     <= src_next == SRC_VERIFY;
       verify_word_reg    <= verify_word_next;
       p_held_reg         <= p_held_next;
       p_mode_reg         <= p_mode_next;

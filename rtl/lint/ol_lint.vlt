@@ -36,7 +36,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_feed.v" -match "*'ends_level'*"
 // the minimum fragment is read by the fragment unit, not by verify
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_verify.v" -match "*'cfg_mm'*"
 // offset, first and cut-through fields of the word copy are used by the feeds and start logic only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_emit.v" -match "*'head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_emit.v" -match "*'head_reg'*"
 
 // fifo room is guaranteed by a credit count or by pacing, and asserted in the checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_cls.v" -match "*'out_level'*"
@@ -68,7 +68,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_qm.v" -match "*'q_fwd_reg'*"
 // end records are kept for rollback, which comes with sequence recovery
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_frer.v" -match "*'end_reg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_frer.v" -match "*'end_valid_reg'*"
-// the header record does not carry the VLAN DEI bit
+// the header record does not carry the VLAN DEI bit, and the type bytes are compared as they arrive
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_rx_hdr.v" -match "*'view'*"
 
 // AXI4-Lite protection is ignored and addresses are word aligned
