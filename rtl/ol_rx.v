@@ -104,6 +104,7 @@ module ol_rx #(
   wire [`OL_WORD_W-1:0] f_crc_data;
   wire f_close;
   wire drop_event;
+  wire [`OL_RXDROP_W-1:0] drop_cause;
   wire [`OL_RXEV_W-1:0] dec_event;
 
   wire hdr_push;
@@ -172,6 +173,25 @@ module ol_rx #(
       rec_room_reg <= (hdr_outstanding < RECORD_LIMIT) && (tag_outstanding < RECORD_LIMIT);
     end
   end
+
+  // drop cause, first in counter order
+  // It is taken from the same registered inputs as the acceptance, a cycle
+  // later, so it lines up with the drop strobe of the decoder.
+  reg [`OL_RXDROP_W-1:0] drop_cause_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drop_cause_reg <= `OL_RXDROP_DIS;
+    end else if (!ready_reg || !rx_en_reg) begin
+      drop_cause_reg <= `OL_RXDROP_DIS;
+    end else if (!buf_room_reg) begin
+      drop_cause_reg <= `OL_RXDROP_FULL;
+    end else begin
+      drop_cause_reg <= `OL_RXDROP_BACKLOG;
+    end
+  end
+
+  assign drop_cause = drop_cause_reg;
 
   // framing, SMD and acceptance
   ol_rx_smd u_smd (
@@ -316,6 +336,7 @@ module ol_rx #(
       .f_cut        (f_cut),
       .discard      (frame_discard),
       .drop_event   (drop_event),
+      .drop_cause   (drop_cause),
       .cfg_max_len  (cfg_max_len),
       .frame_sa     (frame_sa),
       .frame_vid    (frame_vid),

@@ -20,6 +20,7 @@ module ol_rx_pack #(
     input                       f_cut,
     input                       discard,
     input                       drop_event,
+    input  [  `OL_RXDROP_W-1:0] drop_cause,
     input  [     `OL_LEN_W-1:0] cfg_max_len,
     input  [     `OL_MAC_W-1:0] frame_sa,
     input  [     `OL_VID_W-1:0] frame_vid,
@@ -117,6 +118,7 @@ module ol_rx_pack #(
   reg pend_cut_reg;
   reg [31:0] pend_check_bytes_reg;
   reg drop_pend_reg;
+  reg [`OL_RXDROP_W-1:0] drop_cause_reg;
 
   // outputs
   reg lrn_valid_reg;
@@ -285,9 +287,11 @@ module ol_rx_pack #(
         event_next[`OL_RXEV_FCS] = 1'b1;
       end else begin
         event_next[`OL_RXEV_GOOD] = 1'b1;
+        event_next[`OL_RXEV_LEN]  = pend_len_reg;
       end
     end else if (drop_now) begin
-      event_next[`OL_RXEV_DROP] = 1'b1;
+      event_next[`OL_RXEV_DROP]  = 1'b1;
+      event_next[`OL_RXEV_CAUSE] = drop_cause_reg;
     end
   end
 
@@ -295,13 +299,17 @@ module ol_rx_pack #(
     if (rst) begin
       pend_valid_reg <= 1'b0;
       drop_pend_reg  <= 1'b0;
+      drop_cause_reg <= `OL_RXDROP_DIS;
       lrn_valid_reg  <= 1'b0;
       event_reg      <= {`OL_RXEV_W{1'b0}};
     end else begin
       pend_valid_reg <= f_valid && f_end;
       drop_pend_reg  <= drop_event || (drop_pend_reg && !drop_now);
-      lrn_valid_reg  <= express_end && !bad && !frame_sa[`OL_MAC_W-8];
-      event_reg      <= event_next;
+      if (drop_event) begin
+        drop_cause_reg <= drop_cause;
+      end
+      lrn_valid_reg <= express_end && !bad && !frame_sa[`OL_MAC_W-8];
+      event_reg     <= event_next;
     end
   end
 

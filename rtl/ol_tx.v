@@ -279,12 +279,51 @@ module ol_tx #(
   assign s_rd_ready = rd_take;
   assign m_tx_valid = !rst;
 
+  // frame length as sent, per channel over every fragment
+  // The words sent are registered first and summed a cycle later, so the
+  // frame strobe is delayed by one cycle to meet its length. The last word
+  // brings the four FCS bytes with it.
+  localparam [3:0] FCS_COUNT = 4'd4;
+
+  reg [1:0] len_sent_reg;
+  reg len_first_reg;
+  reg len_last_reg;
+  reg [3:0] len_count_reg;
+  reg [`OL_LEN_W-1:0] len_run_reg[0:1];
+  reg [`OL_LEN_W-1:0] frame_len_reg;
+  reg frame_strobe_reg;
+
+  wire len_ch = len_sent_reg[1];
+  wire [`OL_LEN_W-1:0] len_base = len_first_reg ? {`OL_LEN_W{1'b0}} : len_run_reg[len_ch];
+  wire [`OL_LEN_W-1:0] len_sum = len_base + {{(`OL_LEN_W - 4) {1'b0}}, len_count_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      len_sent_reg     <= 2'b00;
+      frame_strobe_reg <= 1'b0;
+    end else begin
+      len_sent_reg     <= {p_sent, e_sent};
+      frame_strobe_reg <= frame_event;
+    end
+    len_first_reg <= p_sent ? p_entry[`OL_TXE_FIRST] : e_entry[`OL_TXE_FIRST];
+    len_last_reg <= p_sent ? p_entry[`OL_TXE_LAST] : e_entry[`OL_TXE_LAST];
+    len_count_reg <= p_sent ? p_entry[`OL_TXE_CNT] + (p_entry[`OL_TXE_LAST] ? FCS_COUNT : 4'd0) :
+        e_entry[`OL_TXE_CNT] + (e_entry[`OL_TXE_LAST] ? FCS_COUNT : 4'd0);
+    if (|len_sent_reg) begin
+      len_run_reg[len_ch] <= len_sum;
+    end
+    if (|len_sent_reg && len_last_reg) begin
+      frame_len_reg <= len_sum;
+    end
+  end
+
   // counter events
   reg [`OL_TXEV_W-1:0] events;
 
   always @(*) begin
     events                      = {`OL_TXEV_W{1'b0}};
-    events[`OL_TXEV_FRAME]      = frame_event;
+    events[`OL_TXEV_FRAME]      = frame_strobe_reg;
+    events[`OL_TXEV_LEN]        = frame_strobe_reg ? frame_len_reg : {`OL_LEN_W{1'b0}};
     events[`OL_TXEV_UNDERRUN]   = underrun_event;
     events[`OL_TXEV_FRAG]       = frag_event;
     events[`OL_TXEV_HOLD]       = hold_event;

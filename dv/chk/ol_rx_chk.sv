@@ -153,7 +153,23 @@ module ol_rx_chk (
       && event_next != '0);
   a_event_end :
   assert property (@(posedge clk) disable iff (rst)
-      (event_next & ~(`OL_RXEV_W'(1) << `OL_RXEV_DROP)) != '0 |-> express_end);
+      event_next[`OL_RXEV_DROP-1:0] != '0 || event_next[`OL_RXEV_W-1:`OL_RXEV_DROP+1] != '0
+      |-> express_end);
+
+  // drop cause and frame length ride on their strobes only
+  a_drop_cause :
+  assert property (@(posedge clk) disable iff (rst)
+      rx_event[`OL_RXEV_DROP] |-> rx_event[`OL_RXEV_CAUSE] inside {
+        `OL_RXDROP_DIS, `OL_RXDROP_FULL, `OL_RXDROP_BACKLOG});
+  a_cause_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      !rx_event[`OL_RXEV_DROP] |-> rx_event[`OL_RXEV_CAUSE] == '0);
+  a_good_length :
+  assert property (@(posedge clk) disable iff (rst)
+      rx_event[`OL_RXEV_GOOD] |-> rx_event[`OL_RXEV_LEN] >= `OL_MIN_FRAME);
+  a_length_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      !rx_event[`OL_RXEV_GOOD] |-> rx_event[`OL_RXEV_LEN] == '0);
   a_discard_not_good :
   assert property (@(posedge clk) disable iff (rst) express_end && !end_emit |-> pend_bad);
 

@@ -29,7 +29,9 @@ bind ol_tx ol_tx_chk u_ol_tx_chk (
     .frag_count    (u_emit.frag_count_reg),
     .frag_event    (frag_event),
     .ends_push     (u_pfeed.stage_move && u_pfeed.stage_last_reg),
-    .ends_room     (u_pfeed.u_ends.s_ready)
+    .ends_room     (u_pfeed.u_ends.s_ready),
+    .count_frame   (tx_event[`OL_TXEV_FRAME]),
+    .count_len     (tx_event[`OL_TXEV_LEN])
 );
 
 bind ol_frer_rtag ol_frer_rtag_chk u_ol_frer_rtag_chk (

@@ -27,7 +27,9 @@ module ol_tx_chk (
     input [ 1:0] frag_count,
     input        frag_event,
     input        ends_push,
-    input        ends_room
+    input        ends_room,
+    input        count_frame,
+    input [13:0] count_len
 );
 
   localparam [63:0] WORD_IDLE = {8{8'h07}};
@@ -107,6 +109,15 @@ module ol_tx_chk (
 
   a_events_exclusive :
   assert property (@(posedge clk) disable iff (rst) !(frame_event && underrun_event));
+
+  // a counted frame carries its length, padded to 64 bytes at least
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (rst) count_frame |-> count_len >= 14'd64);
+  a_length_quiet :
+  assert property (@(posedge clk) disable iff (rst) !count_frame |-> count_len == '0);
+  // the counted frame follows the frame end by one cycle
+  a_frame_delayed :
+  assert property (@(posedge clk) disable iff (rst) frame_event |=> count_frame);
 
   // fcs starts from all ones on every frame
   a_crc_init_at_start :

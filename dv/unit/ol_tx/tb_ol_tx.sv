@@ -103,6 +103,10 @@ module tb_ol_tx;
 
   int errors = 0;
 
+  // lengths of good frames, as counted by the frame events and as seen on the line
+  int event_lengths[$];
+  int line_lengths[$];
+
   function automatic void fail(string text);
     errors++;
     $display("tb_ol_tx: ERROR at %0t: %s", $time, text);
@@ -338,6 +342,8 @@ module tb_ol_tx;
            got.size(),
            want.size()
            ));
+    end else if (!sent_frames[ch][index].bad) begin
+      line_lengths.push_back(got.size());
     end
     if (ch == 0) express_seen++;
     else preempt_seen++;
@@ -403,10 +409,12 @@ module tb_ol_tx;
         if (mm_active && wait_time > express_wait_max[mm_add_frag]) begin
           express_wait_max[mm_add_frag] = wait_time;
         end
+        if (!sent_frames[0][express_seen].bad) line_lengths.push_back(payload.size());
         express_seen++;
       end else if (preempt_seen < sent_frames[1].size() && payload == expected_bytes(
               sent_frames[1][preempt_seen]
           )) begin
+        if (!sent_frames[1][preempt_seen].bad) line_lengths.push_back(payload.size());
         preempt_seen++;
       end else begin
         fail($sformatf("express frame of %0d bytes matches neither channel", payload.size()));
@@ -511,8 +519,23 @@ module tb_ol_tx;
   always @(posedge clk) begin
     if (!rst) begin
       for (int i = 0; i < `OL_TXEV_W; i++) if (tx_event[i]) event_count[i]++;
+      if (tx_event[`OL_TXEV_FRAME]) event_lengths.push_back(int'(tx_event[`OL_TXEV_LEN]));
+      else if (tx_event[`OL_TXEV_LEN] != 0) fail("frame length without a frame event");
     end
   end
+
+  function automatic void check_lengths();
+    if (event_lengths.size() != line_lengths.size()) begin
+      fail($sformatf("%0d frame events, %0d good frames on the line", event_lengths.size(),
+                     line_lengths.size()));
+    end
+    for (int i = 0; i < event_lengths.size() && i < line_lengths.size(); i++) begin
+      if (event_lengths[i] != line_lengths[i]) begin
+        fail($sformatf("frame %0d counted as %0d bytes, %0d on the line", i, event_lengths[i],
+                       line_lengths[i]));
+      end
+    end
+  endfunction
 
   // charge report: bytes add up per frame to its wire length and the overhead, exactly
   // one done per frame read, busy from the first byte through done, held only while busy
@@ -961,6 +984,8 @@ module tb_ol_tx;
 
     if (event_count[`OL_TXEV_FRAG] != frag_seen) fail("fragment events differ from continuations");
     if (event_count[`OL_TXEV_UNDERRUN] != 1) fail("underruns counted beyond the broken promise");
+    check_lengths();
+    $display("tb_ol_tx: %0d frame lengths compared", line_lengths.size());
     $display("tb_ol_tx: express %0d, preemptable %0d, continuations %0d, verify %0d, respond %0d",
              express_seen, preempt_seen, frag_seen, verify_seen, respond_seen);
     $display("tb_ol_tx: charges done express %0d, preemptable %0d, %0d cycles held", charge_done[0],
