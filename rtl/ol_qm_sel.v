@@ -4,6 +4,7 @@ module ol_qm_sel (
     input  wire                           clk,
     input  wire                           rst,
     input  wire [         `OL_QUEUES-1:0] eligible,
+    input  wire [         `OL_QUEUES-1:0] waiting,
     input  wire [`OL_SQS*`OL_CLASS_W-1:0] sq_class,
     output wire [         `OL_QUEUES-1:0] request
 );
@@ -33,7 +34,8 @@ module ol_qm_sel (
     end
   endgenerate
 
-  // classes with an eligible queue
+  // Classes with an eligible or a waiting queue. A waiting queue is never
+  // granted, but its class still shuts out the lower ones.
   wire [CLASSES-1:0] class_any;
 
   generate
@@ -42,7 +44,7 @@ module ol_qm_sel (
       for (q = 0; q < QUEUES; q = q + 1) begin : g_member
         assign member[q] = class_hot[q*CLASSES+k];
       end
-      assign class_any[k] = |(eligible & member);
+      assign class_any[k] = |((eligible | waiting) & member);
     end
   endgenerate
 

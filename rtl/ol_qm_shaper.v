@@ -9,13 +9,17 @@ module ol_qm_shaper (
     input  wire                    take_valid,
     input  wire                    drain_valid,
     input  wire [     `OL_SQS-1:0] deq_hot,
+    input  wire                    read_valid,
+    input  wire                    read_cut,
+    input  wire [     `OL_LEN_W:0] read_due,
     input  wire                    cmd_valid,
     input  wire                    cmd_write,
     input  wire [    `OL_SQ_W-1:0] cmd_sq,
     input  wire [   `OL_SHP_W-1:0] cmd_cfg,
     output wire [   `OL_SHP_W-1:0] rsp_cfg,
     output wire [`OL_CREDIT_W-1:0] rsp_credit,
-    output wire [     `OL_SQS-1:0] eligible
+    output wire [     `OL_SQS-1:0] eligible,
+    output wire [     `OL_SQS-1:0] waiting
 );
 
   localparam integer SQS = `OL_SQS;
@@ -34,6 +38,9 @@ module ol_qm_shaper (
   localparam integer HIGH_W = SUM_W - LOW_W - MID_W;
   localparam integer HIGH_LSB = LOW_W + MID_W;
   localparam integer OUTSTANDING_W = 5;
+  localparam integer DUE_W = `OL_LEN_W + 1;
+  localparam integer OWED_W = 19;
+  localparam integer WHOLE_W = CREDIT_W - FRAC;
   localparam [QUEUE_W-1:0] SQ_BASE = `OL_CLASSES;
 
   genvar sq;
@@ -90,6 +97,27 @@ module ol_qm_shaper (
     end
   endgenerate
 
+  // descriptor reads, a cycle after the port's response
+  reg fetched_valid_reg;
+  reg fetched_drain_reg;
+  reg fetched_cut_reg;
+  reg [DUE_W-1:0] fetched_due_reg;
+  reg [SQS-1:0] fetched_hot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fetched_valid_reg <= 1'b0;
+    end else begin
+      fetched_valid_reg <= read_valid;
+    end
+    if (read_valid) begin
+      fetched_drain_reg <= drain_valid;
+      fetched_cut_reg   <= read_cut;
+      fetched_due_reg   <= read_due;
+      fetched_hot_reg   <= deq_hot;
+    end
+  end
+
   // parameters and credit of every stream queue, for the read port
   wire [SQS*SHP_W-1:0] cfg_all;
   wire [SQS*CREDIT_W-1:0] credit_all;
@@ -103,8 +131,12 @@ module ol_qm_shaper (
       reg [OUTSTANDING_W-1:0] outstanding_reg;
       reg signed [DELTA_W-1:0] delta_reg;
       reg idle_reg;
-      reg done_reg;
       reg eligible_reg;
+      reg waiting_reg;
+      reg fetch_reg;
+      reg cut_reg;
+      reg [OWED_W-1:0] owed_reg;
+      reg [BYTES_W:0] charged_reg;
 
       wire write_here = cmd_writes && cmd_hot[sq];
       wire enabling = write_here && cmd_cfg[`OL_SHP_EN];
@@ -122,8 +154,8 @@ module ol_qm_shaper (
       wire [BYTES_W-1:0] bytes_pre = hit_pre ? report_pre[`OL_CHG_BYTES] : {BYTES_W{1'b0}};
       wire [BYTES_W:0] bytes = {1'b0, bytes_exp} + {1'b0, bytes_pre};
 
-      // delta of the cycle; a slope written in this cycle is used at once
-      wire [SLOPE_W-1:0] slope = write_here ? cmd_cfg[`OL_SHP_SLOPE] : cfg_reg[`OL_SHP_SLOPE];
+      // delta of the cycle, from the stored slope
+      wire [SLOPE_W-1:0] slope = cfg_reg[`OL_SHP_SLOPE];
       wire backlogged = queued[sq] || outstanding_reg != {OUTSTANDING_W{1'b0}};
       wire stalled = !link_up || held_exp || held_pre;
       wire [DELTA_W-1:0] rise = stalled ? {DELTA_W{1'b0}} : {{(DELTA_W - SLOPE_W) {1'b0}}, slope};
@@ -136,10 +168,10 @@ module ol_qm_shaper (
       always @(posedge clk) begin
         if (rst) begin
           idle_reg <= 1'b0;
-          done_reg <= 1'b0;
+          charged_reg <= {(BYTES_W + 1) {1'b0}};
         end else begin
           idle_reg <= !backlogged && !stalled;
-          done_reg <= |done;
+          charged_reg <= bytes;
         end
       end
 
@@ -183,9 +215,53 @@ module ol_qm_shaper (
         {(OUTSTANDING_W - 2) {1'b0}}, done[1] && done[0], done[1] ^ done[0]
       };
 
-      // The final charge of a frame reaches the credit one cycle after its
-      // count drops, so done_reg keeps the queue ineligible for that cycle.
-      wire ready = credit_reg >= 0 && outstanding_reg == {OUTSTANDING_W{1'b0}} && !done_reg;
+      // Charge still due for the frames taken, in whole bytes. It drops by
+      // the bytes of the delta stage, so it meets the credit in the same
+      // cycle as the charge does. A frame that ends short leaves a rest,
+      // which is cleared once no frame is outstanding.
+      wire reading = fetched_valid_reg && fetched_hot_reg[sq];
+      wire adding = reading && !fetched_drain_reg && !fetched_cut_reg;
+      wire [OWED_W-1:0] charged_wide = {{(OWED_W - BYTES_W - 1) {1'b0}}, charged_reg};
+      wire [OWED_W-1:0] owed_add = adding ? {{(OWED_W - DUE_W) {1'b0}}, fetched_due_reg} :
+          {OWED_W{1'b0}};
+      wire settled = outstanding_reg == {OUTSTANDING_W{1'b0}} || owed_reg < charged_wide;
+
+      // due less charged plus added, in one carry-save step and one add
+      wire [OWED_W-1:0] charged_not = ~charged_wide;
+      wire [OWED_W-1:0] owed_xor = owed_reg ^ charged_not ^ owed_add;
+      wire [OWED_W-2:0] owed_major = (owed_reg[OWED_W-2:0] & charged_not[OWED_W-2:0]) |
+          (owed_reg[OWED_W-2:0] & owed_add[OWED_W-2:0]) |
+          (charged_not[OWED_W-2:0] & owed_add[OWED_W-2:0]);
+      wire [OWED_W-1:0] owed_kept = owed_xor + {owed_major, 1'b1};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          owed_reg  <= {OWED_W{1'b0}};
+          fetch_reg <= 1'b0;
+          cut_reg   <= 1'b0;
+        end else begin
+          owed_reg <= settled ? owed_add : owed_kept;
+          if (take_valid && deq_hot[sq]) begin
+            fetch_reg <= 1'b1;
+          end else if (reading) begin
+            fetch_reg <= 1'b0;
+          end
+          if (reading && fetched_cut_reg && !fetched_drain_reg) begin
+            cut_reg <= 1'b1;
+          end else if (outstanding_reg == {OUTSTANDING_W{1'b0}}) begin
+            cut_reg <= 1'b0;
+          end
+        end
+      end
+
+      // Whole bytes of credit against the charge due. A queue waits while a
+      // descriptor of it is read or a cut-through copy of unknown length is
+      // out, and a queue that waits with credit of zero or more holds back
+      // the lower classes of its channel.
+      wire signed [WHOLE_W-1:0] whole = credit_reg[CREDIT_W-1:FRAC];
+      wire [OWED_W:0] margin = {{(OWED_W + 1 - WHOLE_W) {whole[WHOLE_W-1]}}, whole} -
+          {1'b0, owed_reg};
+      wire ready = !margin[OWED_W] && !fetch_reg && !cut_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -193,6 +269,7 @@ module ol_qm_shaper (
           credit_reg <= {CREDIT_W{1'b0}};
           outstanding_reg <= {OUTSTANDING_W{1'b0}};
           eligible_reg <= 1'b0;
+          waiting_reg <= 1'b0;
         end else begin
           if (write_here) begin
             cfg_reg <= cmd_cfg;
@@ -200,6 +277,7 @@ module ol_qm_shaper (
           credit_reg <= credit_next;
           outstanding_reg <= outstanding_reg + taken - drained - finished;
           eligible_reg <= !enabling && (!enable || ready);
+          waiting_reg <= !enabling && enable && !ready && !credit_reg[CREDIT_W-1];
         end
       end
 
@@ -207,6 +285,7 @@ module ol_qm_shaper (
       // the shaper withdraws it at once and keeps an outstanding frame of
       // the unshaped queue from passing the new rule.
       assign eligible[sq] = eligible_reg && !enabling;
+      assign waiting[sq] = waiting_reg;
       assign cfg_all[sq*SHP_W+:SHP_W] = cfg_reg;
       assign credit_all[sq*CREDIT_W+:CREDIT_W] = credit_reg;
     end

@@ -15,13 +15,16 @@ module ol_qm_shaper_chk #(
     input logic                    take_valid,
     input logic                    drain_valid,
     input logic [         SQS-1:0] deq_hot,
+    input logic                    read_valid,
+    input logic                    read_cut,
     input logic                    cmd_valid,
     input logic                    cmd_write,
     input logic [        SQ_W-1:0] cmd_sq,
     input logic [       SHP_W-1:0] cmd_cfg,
     input logic [   SQS*SHP_W-1:0] cfg_all,
     input logic [SQS*CREDIT_W-1:0] credit_all,
-    input logic [         SQS-1:0] eligible
+    input logic [         SQS-1:0] eligible,
+    input logic [         SQS-1:0] waiting
 );
 
   localparam int SQ_BASE = `OL_CLASSES;
@@ -52,19 +55,33 @@ module ol_qm_shaper_chk #(
     return 1'b0;
   endfunction
 
-  // frames taken and not yet done, counted here from the shaper inputs
+  // frames taken and not yet done, counted here from the shaper inputs,
+  // and whether a cut-through copy of unknown length is among them
   int outstanding[SQS];
-  int outstanding_last[SQS];
+  bit cut_out[SQS];
   logic [SQS*SHP_W-1:0] cfg_last;
   logic [SQS*CREDIT_W-1:0] credit_last;
   logic started;
 
+  // Each rule is gathered over the queues into a mask and asserted once a
+  // cycle, because an assertion per queue dominates the unit bench's run time.
+  logic [SQS-1:0] over_done;
+  logic [SQS-1:0] stray_charge;
+  logic [SQS-1:0] behind_cut;
+  logic [SQS-1:0] take_broke;
+  logic [SQS-1:0] too_many;
+
   always @(posedge clk) begin
+    over_done = '0;
+    stray_charge = '0;
+    behind_cut = '0;
+    take_broke = '0;
+    too_many = '0;
     if (rst) begin
       started <= 1'b0;
       for (int sq = 0; sq < SQS; sq++) begin
         outstanding[sq] = 0;
-        outstanding_last[sq] = 0;
+        cut_out[sq] = 1'b0;
       end
     end else begin
       started <= 1'b1;
@@ -74,90 +91,91 @@ module ol_qm_shaper_chk #(
         automatic bit draining = drain_valid && deq_hot[sq];
 
         // one done per outstanding frame, and charges only for them
-        a_done_outstanding :
-        assert (dones + int'(draining) <= outstanding[sq])
-        else
-          $error(
-              "ol_qm_shaper: stream queue %0d has %0d done and %0d drained with %0d outstanding",
-              sq,
-              dones,
-              draining,
-              outstanding[sq]
-          );
-        a_charge_outstanding :
-        assert (!charged(sq) || outstanding[sq] > 0)
-        else $error("ol_qm_shaper: stream queue %0d charged with no frame outstanding", sq);
+        over_done[sq] = dones + int'(draining) > outstanding[sq];
+        stray_charge[sq] = charged(sq) && outstanding[sq] == 0;
 
-        // a shaped queue is taken in the cycle after its selection
+        // A shaped queue is taken in the cycle after its selection, never
+        // while a cut-through copy of it is still out, and with credit.
         if (taking && started && cfg_last[sq*SHP_W+`OL_SHP_EN]) begin
-          a_take_no_outstanding :
-          assert (outstanding_last[sq] == 0)
-          else
-            $error(
-                "ol_qm_shaper: stream queue %0d selected with %0d frames outstanding",
-                sq,
-                outstanding_last[sq]
-            );
-          a_take_credit :
-          assert ($signed(credit_last[sq*CREDIT_W+:CREDIT_W]) >= 0 && credit_of(sq) >= 0)
-          else
-            $error(
-                "ol_qm_shaper: stream queue %0d selected with credit %0d",
-                sq,
-                $signed(
-                    credit_last[sq*CREDIT_W+:CREDIT_W]
-                )
-            );
+          behind_cut[sq] = cut_out[sq];
+          take_broke[sq] = $signed(credit_last[sq*CREDIT_W+:CREDIT_W]) < 0 || credit_of(sq) < 0;
         end
 
-        outstanding_last[sq] = outstanding[sq];
+        if (read_valid && deq_hot[sq] && read_cut && !draining) cut_out[sq] = 1'b1;
         outstanding[sq] = outstanding[sq] + int'(taking) - int'(draining) - dones;
-        a_outstanding_range :
-        assert (outstanding[sq] <= OUTSTANDING_MAX)
-        else
-          $error("ol_qm_shaper: stream queue %0d has %0d frames outstanding", sq, outstanding[sq]);
+        if (outstanding[sq] == 0) cut_out[sq] = 1'b0;
+        too_many[sq] = outstanding[sq] > OUTSTANDING_MAX;
       end
+
+      a_done_outstanding :
+      assert (over_done == '0)
+      else
+        $error(
+            "ol_qm_shaper: stream queues %h done or drained with nothing outstanding", over_done
+        );
+      a_charge_outstanding :
+      assert (stray_charge == '0)
+      else $error("ol_qm_shaper: stream queues %h charged with no frame outstanding", stray_charge);
+      a_take_no_cut :
+      assert (behind_cut == '0)
+      else $error("ol_qm_shaper: stream queues %h selected behind a cut-through copy", behind_cut);
+      a_take_credit :
+      assert (take_broke == '0)
+      else $error("ol_qm_shaper: stream queues %h selected with negative credit", take_broke);
+      a_outstanding_range :
+      assert (too_many == '0)
+      else
+        $error(
+            "ol_qm_shaper: stream queues %h have more than %0d frames outstanding",
+            too_many,
+            OUTSTANDING_MAX
+        );
     end
     cfg_last <= cfg_all;
     credit_last <= credit_all;
   end
 
   // Credit of every enabled shaper stays between the limits that its last
-  // update used, and a disabled shaper keeps zero.
+  // update used, and a disabled shaper keeps zero. An unshaped queue is never
+  // held back, except while a write enables it. A waiting queue is shaped,
+  // has credit and is not eligible.
+  logic [SQS-1:0] out_of_range;
+  logic [SQS-1:0] not_zero;
+  logic [SQS-1:0] held_unshaped;
+  logic [SQS-1:0] wrong_wait;
+
   always @(posedge clk) begin
+    out_of_range = '0;
+    not_zero = '0;
+    held_unshaped = '0;
+    wrong_wait = '0;
     if (!rst && started) begin
       for (int sq = 0; sq < SQS; sq++) begin
         automatic logic [SHP_W-1:0] used = cfg_last[sq*SHP_W+:SHP_W];
         automatic logic signed [CREDIT_W-1:0] hi = used[`OL_SHP_HI];
         automatic logic signed [CREDIT_W-1:0] lo = used[`OL_SHP_LO];
         automatic logic signed [CREDIT_W-1:0] credit = credit_of(sq);
-        if (used[`OL_SHP_EN]) begin
-          a_credit_range :
-          assert (credit <= hi && credit >= lo)
-          else
-            $error(
-                "ol_qm_shaper: stream queue %0d credit %0d outside [%0d, %0d]", sq, credit, lo, hi
-            );
-        end else begin
-          a_credit_zero :
-          assert (credit == 0)
-          else $error("ol_qm_shaper: disabled stream queue %0d has credit %0d", sq, credit);
-        end
-      end
-    end
-  end
-
-  // an unshaped queue is never held back, except while a write enables it
-  always @(posedge clk) begin
-    if (!rst && started) begin
-      for (int sq = 0; sq < SQS; sq++) begin
+        automatic logic signed [CREDIT_W-1:0] previous = credit_last[sq*CREDIT_W+:CREDIT_W];
         automatic bit enabling = cmd_valid && cmd_write && cmd_sq == sq && cmd_cfg[`OL_SHP_EN];
-        a_unshaped_eligible :
-        assert (cfg_last[sq*SHP_W+`OL_SHP_EN] || cfg_of(
-            sq
-        ) [`OL_SHP_EN] || enabling || eligible[sq])
-        else $error("ol_qm_shaper: unshaped stream queue %0d not eligible", sq);
+        if (used[`OL_SHP_EN]) out_of_range[sq] = credit > hi || credit < lo;
+        else not_zero[sq] = credit != 0;
+        held_unshaped[sq] = !used[`OL_SHP_EN] && !cfg_of(sq) [`OL_SHP_EN] && !enabling &&
+            !eligible[sq];
+        wrong_wait[sq] = waiting[sq] && (eligible[sq] || !used[`OL_SHP_EN] || previous < 0);
       end
+
+      a_credit_range :
+      assert (out_of_range == '0)
+      else $error("ol_qm_shaper: stream queues %h have credit outside their limits", out_of_range);
+      a_credit_zero :
+      assert (not_zero == '0)
+      else $error("ol_qm_shaper: disabled stream queues %h have credit", not_zero);
+      a_unshaped_eligible :
+      assert (held_unshaped == '0)
+      else $error("ol_qm_shaper: unshaped stream queues %h not eligible", held_unshaped);
+      a_waiting_rule :
+      assert (wrong_wait == '0)
+      else $error("ol_qm_shaper: stream queues %h wait against the rule", wrong_wait);
     end
   end
 
@@ -183,5 +201,11 @@ module ol_qm_shaper_chk #(
 
   c_shaped_waits :
   cover property (@(posedge clk) disable iff (rst) |(queued & enabled & ~eligible));
+
+  c_shaped_holds_back :
+  cover property (@(posedge clk) disable iff (rst) |(queued & waiting));
+
+  c_shaped_cut :
+  cover property (@(posedge clk) disable iff (rst) read_valid && read_cut && |(deq_hot & enabled));
 
 endmodule
