@@ -24,6 +24,10 @@ module ol_qm (
     input  wire [            `OL_DESC_IDX_W-1:0] cfg_desc_reserve,
     input  wire [  `OL_PORTS*`OL_CELL_CNT_W-1:0] cfg_be_limit,
     output wire [                 `OL_PORTS-1:0] adm_drop_event,
+    output wire [      `OL_PORTS*`OL_ADMK_W-1:0] adm_drop_kind,
+    input  wire [                 `OL_PORTS-1:0] cfg_flush,
+    output wire [                 `OL_PORTS-1:0] flush_event,
+    output wire [                 `OL_PORTS-1:0] flush_done,
     output wire [                 `OL_PORTS-1:0] adm_prot_event,
     input  wire [            `OL_LINE_PORTS-1:0] mm_active,
     input  wire [`OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask,
@@ -468,6 +472,27 @@ module ol_qm (
   assign adm_drop_event = drop_reg;
   assign adm_prot_event = prot_reg;
 
+  // refusal kind per port, the first cause in counter order
+  generate
+    for (e = 0; e < PORTS; e = e + 1) begin : g_kind
+      reg [`OL_ADMK_W-1:0] kind_reg;
+
+      always @(posedge clk) begin
+        if (rst || !link_reg[e]) begin
+          kind_reg <= `OL_ADMK_LINK;
+        end else if (!desc_ok[e]) begin
+          kind_reg <= `OL_ADMK_DESC;
+        end else if (!cells_ok_reg) begin
+          kind_reg <= `OL_ADMK_CELL;
+        end else begin
+          kind_reg <= `OL_ADMK_LIMIT;
+        end
+      end
+
+      assign adm_drop_kind[e*`OL_ADMK_W+:`OL_ADMK_W] = kind_reg;
+    end
+  endgenerate
+
   // copies released by a head or an end record
   wire [PORTS-1:0] h_ct_map = h_entry[LIST_CT_LSB+:PORTS];
   wire [PORTS-1:0] e_sf_map = e_entry[LIST_SF_LSB+:PORTS];
@@ -494,8 +519,38 @@ module ol_qm (
     end
   end
 
+  // Head cell of the frame still arriving on each context, from its head
+  // record to its end record. A head and an end record of one cycle and
+  // context belong to one frame, which has then ended.
+  wire [CTXS-1:0] ctx_open;
+  wire [CTXS*CELL_W-1:0] ctx_open_cell;
+
+  generate
+    for (c = 0; c < CTXS; c = c + 1) begin : g_open
+      reg open_reg;
+      reg [CELL_W-1:0] open_cell_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          open_reg <= 1'b0;
+        end else if (end_valid_reg && end_hot[c]) begin
+          open_reg <= 1'b0;
+        end else if (head_valid_reg && head_hot[c]) begin
+          open_reg <= 1'b1;
+        end
+        if (head_valid_reg && head_hot[c]) begin
+          open_cell_reg <= head_cell;
+        end
+      end
+
+      assign ctx_open[c] = open_reg;
+      assign ctx_open_cell[c*CELL_W+:CELL_W] = open_cell_reg;
+    end
+  endgenerate
+
   wire [PORTS*CELL_W-1:0] resp_heads;
   wire [PORTS-1:0] resp_head_bad;
+  wire [PORTS-1:0] resp_head_open;
 
   wire [PORTS-1:0] push_record_valid;
   wire [PORTS*ENQ_W-1:0] push_record;
@@ -562,6 +617,13 @@ module ol_qm (
       assign resp_head_bad[e] = ended_bad_reg[resp_head] ||
           (end_valid_reg && end_reg[`OL_END_BAD] && end_reg[`OL_END_CELL] == resp_head);
 
+      wire [CTXS-1:0] open_match;
+      for (c = 0; c < CTXS; c = c + 1) begin : g_open_match
+        assign open_match[c] = ctx_open[c] && ctx_open_cell[c*CELL_W+:CELL_W] == resp_head;
+      end
+      assign resp_head_open[e] = |open_match &&
+          !(end_valid_reg && end_reg[`OL_END_CELL] == resp_head);
+
       assign push_record_valid[e] = by_head || by_end;
       assign push_record[e*ENQ_W+:ENQ_W] = {r_entry[LIST_CLASS_LSB+:CLASS_W], r_desc};
       assign push_request_valid[e] = q_go && q_now[e];
@@ -592,7 +654,12 @@ module ol_qm (
           .m_desc_valid  (m_desc_valid[e]),
           .m_desc_pch    (m_desc_pch[e]),
           .m_desc        (m_desc[e*DESC_W+:DESC_W]),
-          .m_desc_ready  (m_desc_ready[2*e+:2])
+          .m_desc_ready  (m_desc_ready[2*e+:2]),
+          .flush         (cfg_flush[e]),
+          .resp_head_open(resp_head_open[e]),
+          .frame_end     (end_valid_reg),
+          .flush_event   (flush_event[e]),
+          .flush_done    (flush_done[e])
       );
     end
   endgenerate

@@ -25,7 +25,12 @@ module ol_qm_port (
     output wire                              m_desc_valid,
     output wire                              m_desc_pch,
     output wire [            `OL_DESC_W-1:0] m_desc,
-    input  wire [                       1:0] m_desc_ready
+    input  wire [                       1:0] m_desc_ready,
+    input  wire                              flush,
+    input  wire                              resp_head_open,
+    input  wire                              frame_end,
+    output wire                              flush_event,
+    output wire                              flush_done
 );
 
   localparam integer DESCS = `OL_DESCS;
@@ -51,6 +56,10 @@ module ol_qm_port (
   localparam [CNT_W-1:0] FRESH_AT_RESET = QUEUES[CNT_W-1:0];
   localparam [CNT_W-1:0] FREE_AT_RESET = DESCS_CNT - FRESH_AT_RESET;
   localparam [QUEUE_W-1:0] SQ_BASE = CLASSES[QUEUE_W-1:0];
+  localparam integer LEN_W = `OL_LEN_W;
+  localparam [LEN_W:0] RTAG_BYTES = `OL_RTAG_BYTES;
+  localparam [LEN_W:0] PAD_BYTES = `OL_MIN_FRAME - 4;
+  localparam [LEN_W:0] FRAME_EXTRA = 4 + `OL_CHG_OVERHEAD;
 
   integer q;
 
@@ -191,13 +200,17 @@ module ol_qm_port (
 
   // stream shapers; class queues are never shaped
   wire [SQS-1:0] sq_eligible;
+  wire [SQS-1:0] sq_waiting;
   wire [QUEUES-1:0] shaper_ok = {sq_eligible, {CLASSES{1'b1}}};
+  wire [QUEUES-1:0] shaper_wait = {sq_waiting, {CLASSES{1'b0}}};
   wire [QUEUES-1:0] ready_queue = nonempty_reg & shaper_ok;
+  wire [QUEUES-1:0] wait_queue = nonempty_reg & shaper_wait;
 
   ol_qm_sel u_sel_exp (
       .clk     (clk),
       .rst     (rst),
       .eligible(ready_queue & ~pre_queue),
+      .waiting (wait_queue & ~pre_queue),
       .sq_class(sq_class_reg),
       .request (exp_request)
   );
@@ -206,6 +219,7 @@ module ol_qm_port (
       .clk     (clk),
       .rst     (rst),
       .eligible(ready_queue & pre_queue),
+      .waiting (wait_queue & pre_queue),
       .sq_class(sq_class_reg),
       .request (pre_request)
   );
@@ -214,9 +228,20 @@ module ol_qm_port (
   // is exactly one requester whenever any request is set, so the registered
   // requests stand in for the grant and keep the grant off the accept path
   // of the priority matrix.
-  wire deq_exp = !busy_reg && link_up && m_desc_ready[0] && |exp_request;
-  wire deq_pre = !busy_reg && link_up && m_desc_ready[1] && |pre_request && !deq_exp;
-  wire deq_want = deq_exp || deq_pre;
+  // A flush takes the port's copies in queue order, link up or down, in
+  // place of the selection.
+  wire flush_active;
+  wire deq_flush;
+  wire [QUEUES-1:0] flush_hot;
+  wire [QUEUE_W-1:0] flush_index;
+  wire flush_mark;
+  wire flush_pch;
+  wire flush_retry;
+
+  wire deq_exp = !busy_reg && !flush_active && link_up && m_desc_ready[0] && |exp_request;
+  wire deq_pre = !busy_reg && !flush_active && link_up && m_desc_ready[1] && |pre_request &&
+      !deq_exp;
+  wire deq_want = deq_exp || deq_pre || deq_flush;
 
   ol_qm_lrs #(
       .N      (QUEUES),
@@ -291,6 +316,7 @@ module ol_qm_port (
 
   // read responses
   wire deq_resp = deq_pipe_reg[RESP_STAGES-1];
+  wire deq_pop = deq_resp && !flush_retry;
   wire refill_resp = refill_pipe_reg[RESP_STAGES-1];
   wire [DESC_W-1:0] resp_desc = ram_rdata[DESC_W-1:0];
   wire [IDX_W-1:0] resp_next = ram_rdata[WORD_W-1:DESC_W];
@@ -304,13 +330,22 @@ module ol_qm_port (
   wire resp_drain = resp_desc[`OL_DESC_CT] && resp_head_bad;
   wire [DESC_W-1:0] resp_out = {
     resp_desc[DESC_W-1:`OL_DESC_BAD+1],
-    resp_desc[`OL_DESC_BAD] || resp_drain,
+    resp_desc[`OL_DESC_BAD] || resp_drain || flush_mark,
     resp_desc[`OL_DESC_BAD-1:0]
   };
 
   // A copy leaving bad is drained, never sent, so its shaper stops waiting
   // for it here.
   wire deq_drain = deq_resp && resp_out[`OL_DESC_BAD];
+
+  // Charge due for a stored copy, at its longest. Whether an R-TAG is
+  // inserted or removed depends on the frame, so an insertion is counted and
+  // a removal is not. A cut-through copy has no length yet.
+  wire [LEN_W-1:0] resp_len = resp_desc[`OL_DESC_LEN];
+  wire resp_insert = resp_desc[`OL_DESC_RTAG_OP] == `OL_RTAG_INSERT;
+  wire [LEN_W:0] resp_edited = {1'b0, resp_len} + (resp_insert ? RTAG_BYTES : {(LEN_W + 1) {1'b0}});
+  wire [LEN_W:0] resp_sent = resp_edited < PAD_BYTES ? PAD_BYTES : resp_edited;
+  wire [LEN_W:0] resp_due = resp_sent + FRAME_EXTRA;
 
   ol_qm_shaper u_shaper (
       .clk        (clk),
@@ -321,16 +356,20 @@ module ol_qm_port (
       .take_valid (deq_issue_reg),
       .drain_valid(deq_drain),
       .deq_hot    (deq_hot_reg[QUEUES-1:CLASSES]),
+      .read_valid (deq_resp),
+      .read_cut   (resp_desc[`OL_DESC_CT]),
+      .read_due   (resp_due),
       .cmd_valid  (shp_cmd_valid),
       .cmd_write  (shp_cmd_write),
       .cmd_sq     (shp_cmd_sq),
       .cmd_cfg    (shp_cmd_cfg),
       .rsp_cfg    (shp_rsp_cfg),
       .rsp_credit (shp_rsp_credit),
-      .eligible   (sq_eligible)
+      .eligible   (sq_eligible),
+      .waiting    (sq_waiting)
   );
 
-  assign cache_push = deq_resp || refill_resp;
+  assign cache_push = deq_pop || refill_resp;
   assign cache_push_index = deq_resp ? deq_addr_reg : list_head_reg;
   assign cache_pop = (enq_go && cache_valid) || spill_go;
 
@@ -351,7 +390,7 @@ module ol_qm_port (
         if (enq_go && enq_hot[q]) begin
           tail_reg[q] <= alloc_index;
         end
-        if (deq_resp && deq_hot_reg[q]) begin
+        if (deq_pop && deq_hot_reg[q]) begin
           head_reg[q] <= resp_next;
           nonempty_reg[q] <= deq_nonempty_after;
         end else if (enq_go && enq_hot[q]) begin
@@ -388,15 +427,18 @@ module ol_qm_port (
   end
 
   // admission count
-  reg [CNT_W-1:0] free_count_reg;
+  reg  [CNT_W-1:0] free_count_reg;
+
+  // Both outcomes of a dequeue are formed ahead, because a flushed copy
+  // still arriving is known only from the read response.
+  wire [CNT_W-1:0] free_kept = admit ? free_count_reg - 1'b1 : free_count_reg;
+  wire [CNT_W-1:0] free_back = admit ? free_count_reg : free_count_reg + 1'b1;
 
   always @(posedge clk) begin
     if (rst) begin
       free_count_reg <= FREE_AT_RESET;
-    end else if (admit && !deq_resp) begin
-      free_count_reg <= free_count_reg - 1'b1;
-    end else if (deq_resp && !admit) begin
-      free_count_reg <= free_count_reg + 1'b1;
+    end else begin
+      free_count_reg <= deq_pop ? free_back : free_kept;
     end
   end
 
@@ -411,7 +453,8 @@ module ol_qm_port (
   // mac merge goes inactive, so that express never waits behind it. A copy
   // enqueued for cut-through before its class became preemptable is still
   // arriving, so it is given to express too.
-  wire desc_pch = m_desc_pch_reg && mm_active;
+  // A flushed copy keeps the engine it was given, active or not.
+  wire desc_pch = m_desc_pch_reg && (mm_active || flush_mark);
   wire desc_accept = m_desc_valid_reg && m_desc_ready[desc_pch];
 
   always @(posedge clk) begin
@@ -426,19 +469,19 @@ module ol_qm_port (
     end else begin
       if (deq_want) begin
         busy_reg <= 1'b1;
-        deq_pch_reg <= deq_pre;
-      end else if (desc_accept) begin
+        deq_pch_reg <= flush_active ? flush_pch : deq_pre;
+      end else if (desc_accept || flush_retry) begin
         busy_reg <= 1'b0;
       end
       if (deq_resp) begin
-        m_desc_pch_reg <= deq_pch_reg && !resp_desc[`OL_DESC_CT];
-      end else if (!mm_active) begin
+        m_desc_pch_reg <= deq_pch_reg && (!resp_desc[`OL_DESC_CT] || flush_mark);
+      end else if (!mm_active && !flush_mark) begin
         m_desc_pch_reg <= 1'b0;
       end
       deq_issue_reg <= deq_want;
       deq_pipe_reg <= {deq_pipe_reg[RESP_STAGES-2:0], deq_issue_reg};
       refill_pipe_reg <= {refill_pipe_reg[RESP_STAGES-2:0], refill_go};
-      if (deq_resp) begin
+      if (deq_pop) begin
         m_desc_valid_reg <= 1'b1;
       end else if (desc_accept) begin
         m_desc_valid_reg <= 1'b0;
@@ -448,8 +491,8 @@ module ol_qm_port (
 
   always @(posedge clk) begin
     if (deq_want) begin
-      deq_queue_reg <= deq_exp ? exp_index : pre_index;
-      deq_hot_reg   <= deq_exp ? exp_grant : pre_grant;
+      deq_queue_reg <= flush_active ? flush_index : deq_exp ? exp_index : pre_index;
+      deq_hot_reg   <= flush_active ? flush_hot : deq_exp ? exp_grant : pre_grant;
     end
     if (deq_issue_reg) begin
       deq_addr_reg <= deq_head;
@@ -462,5 +505,30 @@ module ol_qm_port (
   assign m_desc_valid = m_desc_valid_reg;
   assign m_desc_pch = desc_pch;
   assign m_desc = m_desc_reg;
+
+  // flush; the port is empty when every admitted copy has been dequeued
+  ol_qm_flush u_flush (
+      .clk        (clk),
+      .rst        (rst),
+      .cfg_flush  (flush),
+      .nonempty   (nonempty_reg),
+      .port_empty (free_count_reg == FREE_AT_RESET && !admit),
+      .deq_busy   (busy_reg),
+      .deq_start  (deq_want),
+      .desc_ready (m_desc_ready),
+      .read_valid (deq_resp),
+      .read_open  (resp_desc[`OL_DESC_CT] && resp_head_open),
+      .read_hot   (deq_hot_reg),
+      .frame_end  (frame_end),
+      .active     (flush_active),
+      .take       (deq_flush),
+      .take_pch   (flush_pch),
+      .take_hot   (flush_hot),
+      .take_index (flush_index),
+      .mark       (flush_mark),
+      .retry      (flush_retry),
+      .flush_event(flush_event),
+      .flush_done (flush_done)
+  );
 
 endmodule

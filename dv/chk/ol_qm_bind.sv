@@ -44,7 +44,8 @@ bind ol_qm ol_qm_chk u_ol_qm_chk (
     .push_request_valid(push_request_valid),
     .push_request      (push_request),
     .mm_active         (mm_active),
-    .cfg_pre_mask      (cfg_pre_mask)
+    .cfg_pre_mask      (cfg_pre_mask),
+    .cfg_flush         (cfg_flush)
 );
 
 bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
@@ -61,7 +62,7 @@ bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
     .cmd_en_reg    (cmd_en_reg),
     .cmd_we_reg    (cmd_we_reg),
     .cmd_addr_reg  (cmd_addr_reg),
-    .deq_want      (deq_want),
+    .deq_want      (deq_exp || deq_pre),
     .deq_exp       (deq_exp),
     .deq_pre       (deq_pre),
     .deq_pch_reg   (deq_pch_reg),
@@ -72,12 +73,13 @@ bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
     .pre_queue     (pre_queue),
     .nonempty_reg  (nonempty_reg),
     .shaper_ok     (shaper_ok),
+    .shaper_wait   (shaper_wait),
     .sq_class_reg  (sq_class_reg),
     .mm_active     (mm_active),
     .pre_mask      (pre_mask),
     .m_desc_pch_reg(m_desc_pch_reg),
     .deq_issue_reg (deq_issue_reg),
-    .deq_resp      (deq_resp),
+    .deq_resp      (deq_pop),
     .deq_addr_reg  (deq_addr_reg),
     .cache_push    (cache_push),
     .cache_ready   (cache_ready),
@@ -85,7 +87,7 @@ bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
     .list_count_reg(list_count_reg),
     .watermark_reg (watermark_reg),
     .link_up       (link_up),
-    .m_desc_valid  (m_desc_valid),
+    .m_desc_valid  (m_desc_valid && !(flush_mark && m_desc_pch)),
     .m_desc_pch    (m_desc_pch),
     .m_desc        (m_desc),
     .m_desc_ready  (m_desc_ready)
@@ -99,11 +101,51 @@ bind ol_qm_shaper ol_qm_shaper_chk u_ol_qm_shaper_chk (
     .take_valid (take_valid),
     .drain_valid(drain_valid),
     .deq_hot    (deq_hot),
+    .read_valid (read_valid),
+    .read_cut   (read_cut),
     .cmd_valid  (cmd_valid),
     .cmd_write  (cmd_write),
     .cmd_sq     (cmd_sq),
     .cmd_cfg    (cmd_cfg),
     .cfg_all    (cfg_all),
     .credit_all (credit_all),
-    .eligible   (eligible)
+    .eligible   (eligible),
+    .waiting    (waiting)
+);
+
+bind ol_qm_port ol_qm_flush_chk u_ol_qm_flush_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .flush         (flush),
+    .flush_active  (flush_active),
+    .flush_event   (flush_event),
+    .flush_done    (flush_done),
+    .flush_mark    (flush_mark),
+    .flush_retry   (flush_retry),
+    .deq_flush     (deq_flush),
+    .deq_want      (deq_want),
+    .deq_resp      (deq_resp),
+    .deq_pop       (deq_pop),
+    .busy_reg      (busy_reg),
+    .nonempty_reg  (nonempty_reg),
+    .deq_hot_reg   (deq_hot_reg),
+    .enq_level_reg (enq_level_reg),
+    .free_count_reg(free_count_reg),
+    .resp_desc     (resp_desc),
+    .resp_out      (resp_out),
+    .m_desc_valid  (m_desc_valid),
+    .m_desc_pch    (m_desc_pch),
+    .m_desc        (m_desc),
+    .m_desc_ready  (m_desc_ready)
+);
+
+bind ol_qm ol_qm_admk_chk u_ol_qm_admk_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .adm_drop_event(adm_drop_event),
+    .adm_drop_kind (adm_drop_kind),
+    .link_reg      (link_reg),
+    .desc_free     (desc_free),
+    .free_cells    (free_cells),
+    .q_hit         (q_hit)
 );

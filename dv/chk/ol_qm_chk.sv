@@ -44,7 +44,8 @@ module ol_qm_chk (
     input logic [                         `OL_PORTS-1:0] push_request_valid,
     input logic [`OL_PORTS*(`OL_DESC_W+`OL_CLASS_W)-1:0] push_request,
     input logic [                    `OL_LINE_PORTS-1:0] mm_active,
-    input logic [        `OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask
+    input logic [        `OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask,
+    input logic [                         `OL_PORTS-1:0] cfg_flush
 );
 
   localparam int CTXS = `OL_CTXS;
@@ -461,7 +462,7 @@ module ol_qm_chk (
                 head
             );
           a_ct_bad_ended_bad :
-          assert (!d[`OL_DESC_BAD] || (ended[head] && ended_bad[head]))
+          assert (!d[`OL_DESC_BAD] || (ended[head] && (ended_bad[head] || cfg_flush[e])))
           else
             $error(
                 "ol_qm: port %0d cut-through copy of head cell %0d marked bad before its frame ended bad",

@@ -33,6 +33,7 @@ module ol_qm_port_chk #(
     input logic [ QUEUES-1:0] pre_queue,
     input logic [ QUEUES-1:0] nonempty_reg,
     input logic [ QUEUES-1:0] shaper_ok,
+    input logic [ QUEUES-1:0] shaper_wait,
     input logic [   32*3-1:0] sq_class_reg,
     input logic               mm_active,
     input logic [        7:0] pre_mask,
@@ -100,9 +101,9 @@ module ol_qm_port_chk #(
       mm_active
   ));
 
-  // strict priority per channel: no eligible queue of the channel, one cycle
-  // earlier, is of a higher class than the granted one; a shaped queue is
-  // eligible only while its shaper allows it
+  // strict priority per channel: no eligible or waiting queue of the
+  // channel, one cycle earlier, is of a higher class than the granted one; a
+  // shaped queue is eligible only while its shaper allows it
   logic [32*3-1:0] sq_class_last;
 
   function automatic int class_of(int q);
@@ -113,7 +114,7 @@ module ol_qm_port_chk #(
   logic [QUEUES-1:0] pre_queue_last;
 
   always @(posedge clk) begin
-    nonempty_last  <= nonempty_reg & shaper_ok;
+    nonempty_last  <= nonempty_reg & (shaper_ok | shaper_wait);
     pre_queue_last <= pre_queue;
     sq_class_last  <= sq_class_reg;
     if (!rst && deq_want) begin
