@@ -60,6 +60,10 @@ module ol_csr (
     output [`OL_LINE_PORTS*`OL_MMCFG_W-1:0] cfg_mm,
     output [`OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask,
     input  [                 `OL_PORTS-1:0] adm_drop_event,
+    input  [      `OL_PORTS*`OL_ADMK_W-1:0] adm_drop_kind,
+    output [                 `OL_PORTS-1:0] cfg_flush,
+    input  [                 `OL_PORTS-1:0] flush_event,
+    input  [                 `OL_PORTS-1:0] flush_done,
     input  [                 `OL_PORTS-1:0] adm_prot_event,
     input  [                           1:0] frer_irq_event,
     input  [               `OL_LFAIL_W-1:0] learn_fail_count,
@@ -121,7 +125,10 @@ module ol_csr (
   wire [               2:0] cnt_rd_index;
   wire [              31:0] cnt_rd_data;
   wire [   `OL_RXEV_DROP:0] host_rx_event;
+  wire [  `OL_RXDROP_W-1:0] host_rx_cause;
+  wire [     `OL_LEN_W-1:0] host_rx_bytes;
   wire                      host_tx_event;
+  wire [     `OL_LEN_W-1:0] host_tx_bytes;
   wire [PORTS*PER_PORT-1:0] events;
 
   // counter events per port: rx causes, tx frames, admission drops
@@ -139,6 +146,7 @@ module ol_csr (
   assign events[PER_PORT*HOST+:PER_PORT] = {
     adm_drop_event[HOST], host_tx_event, host_rx_event[`OL_RXEV_DROP:0]
   };
+
 
   // register pages served outside ol_csr_regs
   wire [           3:0] page_wr_offset;
@@ -232,6 +240,60 @@ module ol_csr (
       .shp_rsp_credit(shp_rsp_credit)
   );
 
+  // port statistics events
+  // low bits of the event fields
+  localparam RXEV_LEN_LSB = (0 ? `OL_RXEV_LEN);
+  localparam RXEV_CAUSE_LSB = (0 ? `OL_RXEV_CAUSE);
+  localparam TXEV_LEN_LSB = (0 ? `OL_TXEV_LEN);
+
+  wire [          PORTS-1:0] stat_rx_good;
+  wire [PORTS*`OL_LEN_W-1:0] stat_rx_len;
+  wire [          PORTS-1:0] stat_tx_frame;
+  wire [PORTS*`OL_LEN_W-1:0] stat_tx_len;
+  wire [          PORTS-1:0] stat_rx_drop;
+  wire [PORTS*`OL_RXDROP_W-1:0] stat_rx_cause;
+
+  generate
+    for (p = 0; p < LINE_PORTS; p = p + 1) begin : g_stat_events
+      assign stat_rx_good[p] = rx_event[`OL_RXEV_W*p+`OL_RXEV_GOOD];
+      assign stat_rx_len[`OL_LEN_W*p+:`OL_LEN_W] = rx_event[`OL_RXEV_W*p+RXEV_LEN_LSB+:`OL_LEN_W];
+      assign stat_tx_frame[p] = tx_event[`OL_TXEV_W*p+`OL_TXEV_FRAME];
+      assign stat_tx_len[`OL_LEN_W*p+:`OL_LEN_W] = tx_event[`OL_TXEV_W*p+TXEV_LEN_LSB+:`OL_LEN_W];
+      assign stat_rx_drop[p] = rx_event[`OL_RXEV_W*p+`OL_RXEV_DROP];
+      assign stat_rx_cause[`OL_RXDROP_W*p+:`OL_RXDROP_W] =
+          rx_event[`OL_RXEV_W*p+RXEV_CAUSE_LSB+:`OL_RXDROP_W];
+    end
+  endgenerate
+
+  assign stat_rx_good[HOST] = host_rx_event[`OL_RXEV_GOOD];
+  assign stat_rx_len[`OL_LEN_W*HOST+:`OL_LEN_W] = host_rx_bytes;
+  assign stat_tx_frame[HOST] = host_tx_event;
+  assign stat_tx_len[`OL_LEN_W*HOST+:`OL_LEN_W] = host_tx_bytes;
+  assign stat_rx_drop[HOST] = host_rx_event[`OL_RXEV_DROP];
+  assign stat_rx_cause[`OL_RXDROP_W*HOST+:`OL_RXDROP_W] = host_rx_cause;
+
+  wire [`OL_PORT_W-1:0] stats_rd_port;
+  wire                  stats_rd_sample;
+  wire [          31:0] stats_rd_data;
+
+  ol_csr_stats u_stats (
+      .clk          (clk),
+      .rst          (rst),
+      .rx_good      (stat_rx_good),
+      .rx_len       (stat_rx_len),
+      .tx_frame     (stat_tx_frame),
+      .tx_len       (stat_tx_len),
+      .rx_drop      (stat_rx_drop),
+      .rx_drop_cause(stat_rx_cause),
+      .adm_drop     (adm_drop_event),
+      .adm_drop_kind(adm_drop_kind),
+      .flush_event  (flush_event),
+      .rd_port      (stats_rd_port),
+      .rd_offset    (page_rd_offset),
+      .rd_sample    (stats_rd_sample),
+      .rd_data      (stats_rd_data)
+  );
+
   ol_csr_regs u_regs (
       .clk                 (clk),
       .rst                 (rst),
@@ -277,6 +339,11 @@ module ol_csr (
       .frer_rd_data        (frer_rd_data),
       .cbs_wr_en           (cbs_wr_en),
       .cbs_rd_data         (cbs_rd_data),
+      .stats_rd_port       (stats_rd_port),
+      .stats_rd_sample     (stats_rd_sample),
+      .stats_rd_data       (stats_rd_data),
+      .cfg_flush           (cfg_flush),
+      .flush_done          (flush_done),
       .cfg_rx_en           (cfg_rx_en),
       .cfg_tx_en           (cfg_tx_en),
       .cfg_ct_en           (cfg_ct_en),
@@ -351,7 +418,9 @@ module ol_csr (
       .m_tag        (m_tag),
       .m_lrn_valid  (m_lrn_valid),
       .m_lrn        (m_lrn),
-      .rx_event     (host_rx_event)
+      .rx_event     (host_rx_event),
+      .rx_drop_cause(host_rx_cause),
+      .rx_bytes     (host_rx_bytes)
   );
 
   ol_csr_host_out u_host_out (
@@ -368,6 +437,7 @@ module ol_csr (
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .frame_event  (host_tx_event),
+      .frame_bytes  (host_tx_bytes),
       .tx_charge    (tx_charge)
   );
 

@@ -16,8 +16,8 @@ module ol_csr_counters #(
   localparam COUNTERS = PORTS * PER_PORT;
 
   reg     [PORTS*PER_PORT-1:0] events_reg;
-  reg     [              31:0] count_reg    [0:COUNTERS-1];
-  reg     [              31:0] port_data_reg[   0:PORTS-1];
+  reg     [   COUNTERS*32-1:0] count_reg;
+  reg     [              31:0] port_data_reg[0:PORTS-1];
   reg     [              31:0] rd_data_reg;
   reg     [              31:0] port_select;
   integer                      counter;
@@ -34,13 +34,11 @@ module ol_csr_counters #(
 
   always @(posedge clk) begin
     if (rst) begin
-      for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-        count_reg[counter] <= 32'd0;
-      end
+      count_reg <= {(COUNTERS * 32) {1'b0}};
     end else begin
       for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
         if (events_reg[counter]) begin
-          count_reg[counter] <= count_reg[counter] + 32'd1;
+          count_reg[32*counter+:32] <= count_reg[32*counter+:32] + 32'd1;
         end
       end
     end
@@ -49,7 +47,7 @@ module ol_csr_counters #(
   // read: counter within each port, then the port
   always @(posedge clk) begin
     for (port = 0; port < PORTS; port = port + 1) begin
-      port_data_reg[port] <= count_reg[port*PER_PORT+{{(32-INDEX_W) {1'b0}}, rd_index}];
+      port_data_reg[port] <= count_reg[32*(port*PER_PORT+{{(32-INDEX_W) {1'b0}}, rd_index})+:32];
     end
     rd_data_reg <= port_select;
   end

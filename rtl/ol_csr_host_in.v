@@ -1,31 +1,33 @@
 `include "ol_defs.vh"
 
 module ol_csr_host_in (
-    input                    clk,
-    input                    rst,
-    input  [           63:0] s_axis_tdata,
-    input  [            7:0] s_axis_tkeep,
-    input                    s_axis_tlast,
-    input  [  `OL_PORTS-1:0] s_axis_tuser,
-    input                    s_axis_tvalid,
-    output                   s_axis_tready,
-    input                    ready,
-    input                    buf_room,
-    input                    cfg_rx_en,
-    input  [  `OL_LEN_W-1:0] cfg_max_len,
-    input  [  `OL_VID_W-1:0] cfg_pvid,
-    input  [  `OL_PCP_W-1:0] cfg_pcp,
-    output                   m_dw_valid,
-    output [   `OL_DW_W-1:0] m_dw,
-    output                   m_hdr_valid,
-    input                    m_hdr_ready,
-    output [  `OL_HDR_W-1:0] m_hdr,
-    output                   m_tag_valid,
-    input                    m_tag_ready,
-    output [  `OL_TAG_W-1:0] m_tag,
-    output                   m_lrn_valid,
-    output [  `OL_LRN_W-1:0] m_lrn,
-    output [`OL_RXEV_DROP:0] rx_event
+    input                     clk,
+    input                     rst,
+    input  [            63:0] s_axis_tdata,
+    input  [             7:0] s_axis_tkeep,
+    input                     s_axis_tlast,
+    input  [   `OL_PORTS-1:0] s_axis_tuser,
+    input                     s_axis_tvalid,
+    output                    s_axis_tready,
+    input                     ready,
+    input                     buf_room,
+    input                     cfg_rx_en,
+    input  [   `OL_LEN_W-1:0] cfg_max_len,
+    input  [   `OL_VID_W-1:0] cfg_pvid,
+    input  [   `OL_PCP_W-1:0] cfg_pcp,
+    output                    m_dw_valid,
+    output [    `OL_DW_W-1:0] m_dw,
+    output                    m_hdr_valid,
+    input                     m_hdr_ready,
+    output [   `OL_HDR_W-1:0] m_hdr,
+    output                    m_tag_valid,
+    input                     m_tag_ready,
+    output [   `OL_TAG_W-1:0] m_tag,
+    output                    m_lrn_valid,
+    output [   `OL_LRN_W-1:0] m_lrn,
+    output [ `OL_RXEV_DROP:0] rx_event,
+    output [`OL_RXDROP_W-1:0] rx_drop_cause,
+    output [   `OL_LEN_W-1:0] rx_bytes
 );
 
   localparam [`OL_CTX_W-1:0] CTX = `OL_HOST_CTX;
@@ -258,16 +260,28 @@ module ol_csr_host_in (
   end
 
   // outputs
-  reg                   dw_valid_reg;
-  reg [   `OL_DW_W-1:0] dw_reg;
-  reg                   hdr_push_reg;
-  reg [  `OL_HDR_W-1:0] hdr_reg;
-  reg                   tag_push_reg;
-  reg [  `OL_TAG_W-1:0] tag_reg;
-  reg                   lrn_valid_reg;
-  reg [  `OL_LRN_W-1:0] lrn_reg;
-  reg [`OL_RXEV_DROP:0] event_reg;
-  reg [`OL_RXEV_DROP:0] event_next;
+  reg                     dw_valid_reg;
+  reg  [    `OL_DW_W-1:0] dw_reg;
+  reg                     hdr_push_reg;
+  reg  [   `OL_HDR_W-1:0] hdr_reg;
+  reg                     tag_push_reg;
+  reg  [   `OL_TAG_W-1:0] tag_reg;
+  reg                     lrn_valid_reg;
+  reg  [   `OL_LRN_W-1:0] lrn_reg;
+  reg  [ `OL_RXEV_DROP:0] event_reg;
+  reg  [ `OL_RXEV_DROP:0] event_next;
+  reg  [`OL_RXDROP_W-1:0] cause_reg;
+  reg  [   `OL_LEN_W-1:0] bytes_out_reg;
+
+  // frame bytes as taken from s_axis
+  reg  [   `OL_LEN_W-1:0] bytes_reg;
+  wire [   `OL_LEN_W-1:0] bytes = (first ? {`OL_LEN_W{1'b0}} : bytes_reg) + {10'd0, count};
+
+  always @(posedge clk) begin
+    if (use_beat) begin
+      bytes_reg <= bytes;
+    end
+  end
 
   always @(*) begin
     event_next = {(`OL_RXEV_DROP + 1) {1'b0}};
@@ -294,6 +308,11 @@ module ol_csr_host_in (
       lrn_valid_reg <= use_beat && last && !bad && (hdr_done_reg || hdr_now) && !sa[40];
       event_reg     <= event_next;
     end
+  end
+
+  always @(posedge clk) begin
+    cause_reg     <= cfg_rx_en ? `OL_RXDROP_FULL : `OL_RXDROP_DIS;
+    bytes_out_reg <= bytes;
   end
 
   always @(posedge clk) begin
@@ -344,5 +363,7 @@ module ol_csr_host_in (
   assign m_lrn_valid = lrn_valid_reg;
   assign m_lrn = lrn_reg;
   assign rx_event = event_reg;
+  assign rx_drop_cause = cause_reg;
+  assign rx_bytes = bytes_out_reg;
 
 endmodule

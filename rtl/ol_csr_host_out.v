@@ -14,6 +14,7 @@ module ol_csr_host_out (
     output                    m_axis_tvalid,
     input                     m_axis_tready,
     output                    frame_event,
+    output [   `OL_LEN_W-1:0] frame_bytes,
     output [ 2*`OL_CHG_W-1:0] tx_charge
 );
 
@@ -156,6 +157,20 @@ module ol_csr_host_out (
       end
     end
   end
+
+  // frame bytes sent on m_axis
+  reg  [`OL_LEN_W-1:0] sent_reg;
+  wire [`OL_LEN_W-1:0] sent = sent_reg + {{(`OL_LEN_W - BYTES_W) {1'b0}}, beat_bytes};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sent_reg <= {`OL_LEN_W{1'b0}};
+    end else if (beat) begin
+      sent_reg <= m_axis_tlast ? {`OL_LEN_W{1'b0}} : sent;
+    end
+  end
+
+  assign frame_bytes = sent;
 
   reg [CHG_W-1:0] charge;
 

@@ -45,6 +45,11 @@ module ol_csr_regs (
     input  [                        31:0] frer_rd_data,
     output                                cbs_wr_en,
     input  [                        31:0] cbs_rd_data,
+    output [              `OL_PORT_W-1:0] stats_rd_port,
+    output                                stats_rd_sample,
+    input  [                        31:0] stats_rd_data,
+    output [               `OL_PORTS-1:0] cfg_flush,
+    input  [               `OL_PORTS-1:0] flush_done,
     output [               `OL_PORTS-1:0] cfg_rx_en,
     output [               `OL_PORTS-1:0] cfg_tx_en,
     output [               `OL_PORTS-1:0] cfg_ct_en,
@@ -115,6 +120,7 @@ module ol_csr_regs (
   localparam [3:0] P_MAX_LEN = 4'h4;
   localparam [3:0] P_BE_LIMIT = 4'h5;
   localparam [3:0] P_STATUS = 4'h6;
+  localparam [3:0] P_CMD = 4'h7;
   localparam [3:0] PORT_PAGE_FIRST = 4'h4;
   localparam [3:0] PORT_PAGE_LAST = 4'hC;
 
@@ -124,6 +130,9 @@ module ol_csr_regs (
   // stream recovery counters at 0x0A00 and shapers at 0x0C00, 16 words each
   localparam [9:0] FRER_PAGE = 10'h028;
   localparam [9:0] CBS_PAGE = 10'h030;
+
+  // port statistics at 0x1000, 16 words a port
+  localparam [5:0] STATS_PAGE = 6'h04;
 
   // reset values
   localparam [5:0] CTRL_RESET = 6'h2F;
@@ -219,6 +228,7 @@ module ol_csr_regs (
   reg [12:0] cell_reserve_reg;
   reg [10:0] desc_reserve_reg;
   reg [31:0] learn_fail_reg;
+  reg [`OL_LFAIL_W-1:0] learn_fail_count_reg;
   reg [`OL_LINE_PORTS-1:0] link_prev_reg;
 
   wire [IRQ_W-1:0] wr_irq_clear = w_data_reg[IRQ_W-1:0] & w_mask[IRQ_W-1:0];
@@ -239,12 +249,13 @@ module ol_csr_regs (
 
   always @(posedge clk) begin
     if (rst) begin
-      irq_status_reg   <= {IRQ_W{1'b0}};
-      irq_enable_reg   <= {IRQ_W{1'b0}};
-      age_period_reg   <= 16'd0;
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
+      age_period_reg <= 16'd0;
       cell_reserve_reg <= CELL_RESERVE_RESET;
       desc_reserve_reg <= DESC_RESERVE_RESET;
-      learn_fail_reg   <= 32'd0;
+      learn_fail_reg <= 32'd0;
+      learn_fail_count_reg <= {`OL_LFAIL_W{1'b0}};
     end else begin
       // a cause in the cycle of its clear stays set
       if (wr_global && wr_word == A_IRQ_STATUS) begin
@@ -264,7 +275,9 @@ module ol_csr_regs (
       if (wr_global && wr_word == A_DESC_RESERVE) begin
         desc_reserve_reg <= (desc_reserve_reg & ~w_mask[10:0]) | (w_data_reg[10:0] & w_mask[10:0]);
       end
-      learn_fail_reg <= learn_fail_reg + {{(32 - `OL_LFAIL_W) {1'b0}}, learn_fail_count};
+      // registered once, as the other counter events
+      learn_fail_count_reg <= learn_fail_count;
+      learn_fail_reg <= learn_fail_reg + {{(32 - `OL_LFAIL_W) {1'b0}}, learn_fail_count_reg};
     end
   end
 
@@ -495,6 +508,26 @@ module ol_csr_regs (
     end
   end
 
+  // port flush, from a write of PORT_CMD to the queue manager's done strobe
+  reg [PORTS-1:0] flush_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_reg <= {PORTS{1'b0}};
+    end else begin
+      for (port = 0; port < PORTS; port = port + 1) begin
+        if (flush_reg[port] && flush_done[port]) begin
+          flush_reg[port] <= 1'b0;
+        end else if (wr_port_any && {28'd0, wr_port} == port && wr_offset == P_CMD && w_mask[0]
+            && w_data_reg[0]) begin
+          flush_reg[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign cfg_flush = flush_reg;
+
   // configuration outputs
   genvar p;
   generate
@@ -527,6 +560,7 @@ module ol_csr_regs (
   reg mm_sel_reg;
   reg frer_sel_reg;
   reg cbs_sel_reg;
+  reg stats_sel_reg;
   reg [31:0] local_rdata;
 
   wire ar_take = s_axil_arvalid && s_axil_arready;
@@ -554,6 +588,7 @@ module ol_csr_regs (
           P_MAX_LEN: port_rdata = {18'd0, max_len_reg[14*port+:14]};
           P_BE_LIMIT: port_rdata = {19'd0, be_limit_reg[13*port+:13]};
           P_STATUS: port_rdata = {31'd0, link_map[port]};
+          P_CMD: port_rdata = {31'd0, flush_reg[port]};
           default: port_rdata = 32'd0;
         endcase
       end
@@ -616,6 +651,7 @@ module ol_csr_regs (
       mm_sel_reg <= ar_addr_reg[15:9] == MM_PAGE;
       frer_sel_reg <= ar_addr_reg[15:6] == FRER_PAGE;
       cbs_sel_reg <= ar_addr_reg[15:6] == CBS_PAGE;
+      stats_sel_reg <= ar_addr_reg[15:10] == STATS_PAGE;
     end
     if (read_step_reg[READ_STEPS-1]) begin
       if (mm_sel_reg) begin
@@ -624,6 +660,8 @@ module ol_csr_regs (
         rdata_reg <= frer_rd_data;
       end else if (cbs_sel_reg) begin
         rdata_reg <= cbs_rd_data;
+      end else if (stats_sel_reg) begin
+        rdata_reg <= stats_rd_data;
       end else if (counter_sel_reg) begin
         rdata_reg <= cnt_rd_data;
       end else begin
@@ -641,5 +679,7 @@ module ol_csr_regs (
   assign mm_rd_port = ar_addr_reg[8:6];
   assign page_rd_offset = ar_addr_reg[5:2];
   assign page_rd_sample = read_step_reg[0];
+  assign stats_rd_port = ar_addr_reg[9:6];
+  assign stats_rd_sample = read_step_reg[0] && (ar_addr_reg[15:10] == STATS_PAGE);
 
 endmodule

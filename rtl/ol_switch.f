@@ -23,6 +23,7 @@ rtl/ol_cls_learn.v
 rtl/ol_cls_penc.v
 rtl/ol_cls_stream.v
 rtl/ol_csr.v
+rtl/ol_csr_bytes.v
 rtl/ol_csr_cbs.v
 rtl/ol_csr_counters.v
 rtl/ol_csr_frer.v
@@ -30,6 +31,7 @@ rtl/ol_csr_host_in.v
 rtl/ol_csr_host_out.v
 rtl/ol_csr_mm.v
 rtl/ol_csr_regs.v
+rtl/ol_csr_stats.v
 rtl/ol_frer.v
 rtl/ol_frer_count.v
 rtl/ol_frer_decide.v
@@ -38,6 +40,7 @@ rtl/ol_frer_rtag.v
 rtl/ol_frer_vector.v
 rtl/ol_qm.v
 rtl/ol_qm_lrs.v
+rtl/ol_qm_flush.v
 rtl/ol_qm_port.v
 rtl/ol_qm_sel.v
 rtl/ol_qm_shaper.v

@@ -137,6 +137,10 @@ module ol_switch (
   wire [LINE_PORTS-1:0] mm_verify_rx;
   wire [LINE_PORTS-1:0] mm_respond_rx;
   wire [PORTS-1:0] adm_drop_event;
+  wire [PORTS*`OL_ADMK_W-1:0] adm_drop_kind;
+  wire [PORTS-1:0] cfg_flush;
+  wire [PORTS-1:0] flush_event;
+  wire [PORTS-1:0] flush_done;
   wire [`OL_LFAIL_W-1:0] learn_fail_count;
 
   // table access
@@ -365,6 +369,10 @@ module ol_switch (
       .cfg_desc_reserve(cfg_desc_reserve),
       .cfg_be_limit    (cfg_be_limit),
       .adm_drop_event  (adm_drop_event),
+      .adm_drop_kind   (adm_drop_kind),
+      .cfg_flush       (cfg_flush),
+      .flush_event     (flush_event),
+      .flush_done      (flush_done),
       .mm_active       (mm_active),
       .cfg_pre_mask    (cfg_pre_mask),
       .adm_prot_event  (adm_prot_event),
@@ -439,6 +447,10 @@ module ol_switch (
       .cfg_mm           (cfg_mm),
       .cfg_pre_mask     (cfg_pre_mask),
       .adm_drop_event   (adm_drop_event),
+      .adm_drop_kind    (adm_drop_kind),
+      .cfg_flush        (cfg_flush),
+      .flush_event      (flush_event),
+      .flush_done       (flush_done),
       .learn_fail_count (learn_fail_count),
       .cfg_rx_en        (cfg_rx_en),
       .cfg_tx_en        (cfg_tx_en),

@@ -63,15 +63,29 @@ module ol_csr_chk (
     input                                  cbs_busy,
     input                                  shp_cmd_valid,
     input                                  shp_rsp_valid,
-    input [               2*`OL_CHG_W-1:0] tx_charge
+    input [               2*`OL_CHG_W-1:0] tx_charge,
+    input [            `OL_LINE_PORTS-1:0] link_up,
+    input [               `OL_LFAIL_W-1:0] learn_fail_count,
+    input [                          31:0] learn_fail,
+    input [                 `OL_PORTS-1:0] adm_drop_event,
+    input [      `OL_PORTS*`OL_ADMK_W-1:0] adm_drop_kind,
+    input [                 `OL_PORTS-1:0] cfg_flush,
+    input [                 `OL_PORTS-1:0] flush_event,
+    input [                 `OL_PORTS-1:0] flush_done,
+    input [               `OL_RXEV_DROP:0] host_rx_event,
+    input [              `OL_RXDROP_W-1:0] host_rx_cause,
+    input [                 `OL_LEN_W-1:0] host_rx_bytes,
+    input                                  host_tx_event,
+    input [                 `OL_LEN_W-1:0] host_tx_bytes
 );
 
   localparam PACE_WINDOW = 34;
   localparam PACE_BEATS = 10;
 
-  // nothing offered or taken in reset
+  // Nothing offered or taken in reset. The registered valids drop at the
+  // first edge that takes the reset, so the check starts one edge later.
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
+  assert property (@(posedge clk) rst && $past(rst) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
       && !s_axil_bvalid && !s_axil_rvalid && !s_axis_tready && !m_axis_tvalid && !irq);
 
   // axi4-lite master side
@@ -159,6 +173,7 @@ module ol_csr_chk (
 
   a_irq_protected_drop :
   assert property (@(posedge clk) disable iff (rst) |adm_prot_event |=> irq_status[5]);
+
 
   // stream recovery counter reads: one request at a time, answered two cycles after it is taken
   localparam int CNT_LATENCY = 2;
@@ -428,6 +443,242 @@ module ol_csr_chk (
     end
   end
 
+  // every cause from the block's inputs, and the clear applied where bvalid rises
+  logic [`OL_LINE_PORTS-1:0] link_last;
+  logic [`OL_LINE_PORTS-1:0] verify_event;
+  logic [5:0] irq_cause;
+  logic [5:0] irq_clear;
+  logic irq_write_seen;
+
+  always_comb begin
+    for (int p = 0; p < `OL_LINE_PORTS; p++)
+    verify_event[p] = tx_event[`OL_TXEV_W*p+`OL_TXEV_VERIFY_CHG];
+  end
+
+  always @(posedge clk) link_last <= link_up;
+
+  assign irq_cause = {
+    |adm_prot_event,
+    |frer_irq_event,
+    |underrun_event,
+    |verify_event,
+    learn_fail_count != '0,
+    link_up != link_last
+  };
+
+  // the clear of the write whose bvalid rises in this cycle
+  assign irq_write_seen = s_axil_bvalid && !bvalid_last && aw_addr_seen[15:2] == 14'h0002;
+  assign irq_clear = irq_write_seen ? (w_data_seen[5:0] & {6{w_strb_seen[0]}}) : '0;
+
+  a_irq_update :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> irq_status == (($past(
+      irq_status
+  ) & ~irq_clear) | $past(
+      irq_cause
+  )));
+
+  // a cause in the cycle of its clear keeps the bit
+  a_irq_cause_at_clear :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && ((irq_clear & $past(
+      irq_cause
+  )) != '0) |-> ((irq_status & irq_clear & $past(
+      irq_cause
+  )) == (irq_clear & $past(
+      irq_cause
+  ))));
+
+  // every lost learn of a cycle is counted, also several at once
+  a_learn_fail_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && !$past(
+      rst, 2
+  ) |-> learn_fail == $past(
+      learn_fail
+  ) + 32'($past(
+      learn_fail_count, 2
+  )));
+
+  c_learn_fail_several :
+  cover property (@(posedge clk) disable iff (rst) learn_fail_count > 1);
+
+  c_irq_cause_at_clear :
+  cover property (@(posedge clk) disable iff (rst) (irq_clear & $past(irq_cause)) != '0);
+
+  c_irq_cleared :
+  cover property (@(posedge clk) disable iff (rst) (irq_clear & $past(
+      irq_status
+  ) & ~irq_status) != '0);
+
+  // port statistics: a model of every count from the unit reports, read on the bus
+  localparam int PORTS = `OL_PORTS;
+  localparam int STAT_COUNTERS = 8;
+
+  logic [63:0] stat_rx_bytes[PORTS];
+  logic [63:0] stat_tx_bytes[PORTS];
+  logic [31:0] stat_rx_latch[PORTS];
+  logic [31:0] stat_tx_latch[PORTS];
+  logic [31:0] stat_count[PORTS][STAT_COUNTERS];
+  logic read_stats;
+  logic [31:0] stats_expect;
+
+  // reports of port p, from the line ports or the host framer and deframer
+  function automatic logic [`OL_RXEV_W-1:0] rx_report(int p);
+    logic [`OL_RXEV_W-1:0] rx = '0;
+    if (p < `OL_LINE_PORTS) return rx_event[`OL_RXEV_W*p+:`OL_RXEV_W];
+    rx[`OL_RXEV_DROP:0] = host_rx_event;
+    rx[`OL_RXEV_CAUSE] = host_rx_cause;
+    rx[`OL_RXEV_LEN] = host_rx_bytes;
+    return rx;
+  endfunction
+
+  function automatic logic [`OL_TXEV_W-1:0] tx_report(int p);
+    logic [`OL_TXEV_W-1:0] tx = '0;
+    if (p < `OL_LINE_PORTS) return tx_event[`OL_TXEV_W*p+:`OL_TXEV_W];
+    tx[`OL_TXEV_FRAME] = host_tx_event;
+    tx[`OL_TXEV_LEN]   = host_tx_bytes;
+    return tx;
+  endfunction
+
+  // event of counter k (offset 0x10 + 4k) of port p
+  function automatic logic stat_event(int p, int k);
+    logic [`OL_RXEV_W-1:0] rx = rx_report(p);
+    logic drop = rx[`OL_RXEV_DROP];
+    logic [`OL_RXDROP_W-1:0] cause = rx[`OL_RXEV_CAUSE];
+    logic [`OL_ADMK_W-1:0] kind = adm_drop_kind[`OL_ADMK_W*p+:`OL_ADMK_W];
+    case (k)
+      0: return drop && cause == `OL_RXDROP_DIS;
+      1: return drop && cause == `OL_RXDROP_FULL;
+      2: return drop && cause != `OL_RXDROP_DIS && cause != `OL_RXDROP_FULL;
+      3: return adm_drop_event[p] && kind == `OL_ADMK_LINK;
+      4: return adm_drop_event[p] && kind == `OL_ADMK_DESC;
+      5: return adm_drop_event[p] && kind == `OL_ADMK_CELL;
+      6: return adm_drop_event[p] && kind == `OL_ADMK_LIMIT;
+      default: return flush_event[p];
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int p = 0; p < PORTS; p++) begin
+        stat_rx_bytes[p] = '0;
+        stat_tx_bytes[p] = '0;
+        stat_rx_latch[p] = '0;
+        stat_tx_latch[p] = '0;
+        for (int k = 0; k < STAT_COUNTERS; k++) stat_count[p][k] = '0;
+      end
+      read_stats <= 1'b0;
+    end else begin
+      // a read takes the counts of the cycles before its address handshake
+      if (s_axil_arvalid && s_axil_arready) begin
+        automatic int p = int'(s_axil_araddr[9:6]);
+        automatic int w = int'(s_axil_araddr[5:2]);
+        read_stats   <= s_axil_araddr[15:10] == 6'h04;
+        stats_expect <= '0;
+        if (s_axil_araddr[15:10] == 6'h04 && p < PORTS) begin
+          case (w)
+            0: begin
+              stats_expect <= stat_rx_bytes[p][31:0];
+              stat_rx_latch[p] = stat_rx_bytes[p][63:32];
+            end
+            1: stats_expect <= stat_rx_latch[p];
+            2: begin
+              stats_expect <= stat_tx_bytes[p][31:0];
+              stat_tx_latch[p] = stat_tx_bytes[p][63:32];
+            end
+            3: stats_expect <= stat_tx_latch[p];
+            default: if (w < 4 + STAT_COUNTERS) stats_expect <= stat_count[p][w-4];
+          endcase
+        end
+      end
+      if (s_axil_rvalid && s_axil_rready) read_stats <= 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        automatic logic [`OL_RXEV_W-1:0] rx = rx_report(p);
+        automatic logic [`OL_TXEV_W-1:0] tx = tx_report(p);
+        if (rx[`OL_RXEV_GOOD]) stat_rx_bytes[p] = stat_rx_bytes[p] + 64'(rx[`OL_RXEV_LEN]);
+        if (tx[`OL_TXEV_FRAME]) stat_tx_bytes[p] = stat_tx_bytes[p] + 64'(tx[`OL_TXEV_LEN]);
+        for (int k = 0; k < STAT_COUNTERS; k++)
+        stat_count[p][k] = stat_count[p][k] + 32'(stat_event(p, k));
+      end
+    end
+  end
+
+  a_stats_read :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && read_stats |->
+      s_axil_rdata == stats_expect);
+
+  c_stats_high_read :
+  cover property (@(posedge clk) disable iff (rst) s_axil_rvalid && read_stats && s_axil_rdata != 0 &&
+      ar_addr_seen[15:10] == 6'h04 && ar_addr_seen[5:2] inside {4'h1, 4'h3});
+
+  // line ports report one of the three drop causes
+  logic [`OL_LINE_PORTS-1:0] drop_cause_unknown;
+
+  always_comb begin
+    for (int p = 0; p < `OL_LINE_PORTS; p++) begin
+      automatic logic [`OL_RXEV_W-1:0] rx = rx_report(p);
+      drop_cause_unknown[p] = rx[`OL_RXEV_DROP] && rx[`OL_RXEV_CAUSE] == 2'd3;
+    end
+  end
+
+  a_drop_cause_known :
+  assert property (@(posedge clk) disable iff (rst) drop_cause_unknown == '0);
+
+  // port flush: set by a write of PORT_CMD, held until the done strobe
+  logic [PORTS-1:0] flush_write;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++)
+    flush_write[p] = s_axil_bvalid && !bvalid_last && aw_addr_seen[15:2] == 14'(('h100 + 'h40 * p + 'h1C) >> 2)
+        && w_strb_seen[0] && w_data_seen[0];
+  end
+
+  a_flush_start :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> ((flush_write & ~$past(
+      cfg_flush
+  )) & ~cfg_flush) == '0);
+
+  a_flush_only_by_write :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> (cfg_flush & ~$past(
+      cfg_flush
+  ) & ~flush_write) == '0);
+
+  a_flush_held :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> (($past(
+      cfg_flush
+  ) & ~$past(
+      flush_done
+  )) & ~cfg_flush) == '0);
+
+  a_flush_ends :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> ($past(
+      cfg_flush
+  ) & $past(
+      flush_done
+  ) & cfg_flush) == '0);
+
+  a_flush_done_while_flushing :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> (flush_done & ~(cfg_flush & $past(
+      cfg_flush
+  ))) == '0);
+
+  c_flush_write_while_running :
+  cover property (@(posedge clk) disable iff (rst) (flush_write & $past(cfg_flush)) != '0);
+
   a_mm_read :
   assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && read_mm |->
       s_axil_rdata == read_expect);
@@ -444,5 +695,68 @@ module ol_csr_chk (
   c_mm_counter_read :
   cover property (@(posedge clk) disable iff (rst) s_axil_rvalid && read_mm && s_axil_rdata != 0 &&
       ar_addr_seen[5:2] >= 4);
+
+endmodule
+
+module ol_csr_counters_chk #(
+    parameter int COUNTERS = 8
+) (
+    input                   clk,
+    input                   rst,
+    input [   COUNTERS-1:0] events,
+    input [COUNTERS*32-1:0] count
+);
+
+  // every event of cycle t is in the count from cycle t+2, one each, wrapping
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_count
+    a_no_lost_increment :
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) && !$past(
+        rst, 2
+    ) |-> count[32*k+:32] == $past(
+        count[32*k+:32]
+    ) + 32'($past(
+        events[k], 2
+    )));
+  end
+
+  c_wrap :
+  cover property (@(posedge clk) disable iff (rst) count[31:0] == 32'd0 && $past(
+      count[31:0]
+  ) != 32'd0);
+
+endmodule
+
+module ol_csr_bytes_chk (
+    input                 clk,
+    input                 rst,
+    input                 add,
+    input [`OL_LEN_W-1:0] len,
+    input [         31:0] lo,
+    input                 carry,
+    input [         31:0] hi,
+    input [         31:0] hi_now
+);
+
+  // the count is the high half plus the pending carry, then the low half
+  wire [63:0] count = {hi + 32'(carry), lo};
+
+  a_no_lost_bytes :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> count == $past(
+      count
+  ) + 64'($past(
+      add
+  ) ? $past(
+      len
+  ) : '0));
+
+  a_high_exact :
+  assert property (@(posedge clk) disable iff (rst) hi_now == count[63:32]);
+
+  c_carry :
+  cover property (@(posedge clk) disable iff (rst) carry);
 
 endmodule
