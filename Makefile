@@ -30,9 +30,19 @@ SYNTH_UNITS = $(if $(filter ol_switch,$(TOP)),$(SWITCH_UNITS))
 # simulator and synthesis commands
 include tools/tools.mk
 
-.PHONY: lint elab test synth clean
+.PHONY: lint elab test synth clean regs
+
+# register header and testbench table, generated from one description
+REGS_HEADER := sw/ol_switch_regs.h
+REGS_FLAGS := -Wall -Wextra -Werror -fsyntax-only
+
+regs:
+	$(PYTHON) sw/gen_regs.py
 
 lint:
+	$(PYTHON) sw/gen_regs.py --check
+	$(CC) -x c -std=c99 $(REGS_FLAGS) $(REGS_HEADER)
+	$(CXX) -x c++ -std=c++11 $(REGS_FLAGS) $(REGS_HEADER)
 	mkdir -p $(BUILD)/lint
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)/lint \
 		$(LINT_WAIVERS) -f $(RTL_F) -y $(MACRO_DIR)
