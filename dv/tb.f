@@ -20,6 +20,8 @@ dv/chk/ol_cls_chk.sv
 dv/chk/ol_frer_chk.sv
 dv/chk/ol_qm_chk.sv
 dv/chk/ol_qm_port_chk.sv
+dv/chk/ol_qm_flush_chk.sv
+dv/chk/ol_qm_admk_chk.sv
 dv/chk/ol_qm_shaper_chk.sv
 dv/chk/ol_csr_chk.sv
 dv/chk/ol_switch_port_chk.sv

@@ -9,6 +9,14 @@ marker. Each port's good frames in tx_port<N>.txt are decoded by tshark, and
 those whose payload starts with 0xC81B must match the expected list exactly:
 same markers in the same order, the expected R-TAG number or none, a good
 FCS and at least 64 bytes.
+
+When the testbench also writes frer_model.txt, one line per recovery stream
+with the reference model's pass order (`<stream> <da> <bitmap> <rm_ports>
+<gen> <n> ...`, hex fields for the address and the port masks), the numbers
+that tshark decodes on each of the stream's line ports must be that order:
+the R-TAG sequence number on a port that keeps the R-TAG, and the marker on a
+port that removes it, where the frame must carry no R-TAG. The recovery
+tests mark each frame with its sequence number.
 """
 
 import argparse
@@ -21,7 +29,7 @@ from pathlib import Path
 
 MARK = "c81b"
 LINKTYPE_ETHERNET = 1
-FIELDS = ("frame.len", "rtag.seqno", "eth.fcs.status", "data.data")
+FIELDS = ("frame.len", "rtag.seqno", "eth.fcs.status", "data.data", "eth.dst")
 TX_LINE = re.compile(r"^(\d+)\s+(ok|stomp|err)\s+([0-9a-fA-F]*)$")
 
 
@@ -48,6 +56,51 @@ def decode(tshark, pcap):
     return rows
 
 
+def read_model(path):
+    streams = []
+    for line in path.read_text().split("\n"):
+        words = line.split()
+        if len(words) < 5:
+            continue
+        streams.append({"stream": int(words[0]), "da": int(words[1], 16), "bitmap": int(words[2], 16),
+                        "rm_ports": int(words[3], 16), "gen": words[4] == "1", "order": [int(w) for w in words[5:]]})
+    return streams
+
+
+def check_model(streams, decoded, errors):
+    """Compare the tshark-decoded numbers of each recovery stream with the model's pass order."""
+    compared = 0
+    for entry in streams:
+        da = ":".join(f"{(entry['da'] >> (40 - 8 * i)) & 0xFF:02x}" for i in range(6))
+        for port in range(8):
+            if not entry["bitmap"] >> port & 1:
+                continue
+            removed = bool(entry["rm_ports"] >> port & 1)
+            if port not in decoded:
+                errors.append(f"stream {entry['stream']} port {port}: no capture")
+                continue
+            numbers = []
+            for index, row in decoded[port]:
+                if row["eth.dst"].lower() != da or not row["data.data"].startswith(MARK):
+                    continue
+                if removed:
+                    if row["rtag.seqno"]:
+                        errors.append(f"stream {entry['stream']} port {port} frame {index}: R-TAG not removed")
+                    numbers.append(int(row["data.data"][4:8], 16))
+                elif entry["gen"]:
+                    continue
+                else:
+                    numbers.append(int(row["rtag.seqno"]) if row["rtag.seqno"] else None)
+            if removed or not entry["gen"]:
+                compared += len(numbers)
+                if numbers != entry["order"]:
+                    first = next((i for i, (a, b) in enumerate(zip(numbers, entry["order"])) if a != b),
+                                 min(len(numbers), len(entry["order"])))
+                    errors.append(f"stream {entry['stream']} port {port}: {len(numbers)} numbers decoded, model "
+                                  f"passed {len(entry['order'])}, first difference at {first}")
+    return compared
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("folder", type=Path)
@@ -65,12 +118,18 @@ def main():
             port, rtag, mark = line.split()
             expected.setdefault(int(port), []).append((None if rtag == "-" else int(rtag), int(mark)))
 
+    model_path = args.folder / "frer_model.txt"
+    streams = read_model(model_path) if model_path.exists() else []
+    ports = set(expected)
+    for entry in streams:
+        ports.update(p for p in range(8) if entry["bitmap"] >> p & 1)
+
     errors = []
     checked = 0
-    for port, wanted in sorted(expected.items()):
+    decoded = {}
+    for port in sorted(ports):
         path = args.folder / f"tx_port{port}.txt"
         if not path.exists():
-            errors.append(f"port {port}: no capture")
             continue
         frames = []
         for line in path.read_text().split("\n"):
@@ -79,8 +138,14 @@ def main():
                 frames.append(bytes.fromhex(match.group(3)))
         pcap = args.folder / f"tsn_port{port}.pcap"
         write_pcap(pcap, frames)
-        rows = decode(tshark, pcap)
+        decoded[port] = list(enumerate(decode(tshark, pcap)))
+
+    for port, wanted in sorted(expected.items()):
+        if port not in decoded:
+            errors.append(f"port {port}: no capture")
+            continue
         seen = []
+        rows = [row for _, row in decoded[port]]
         for index, row in enumerate(rows):
             if not row["data.data"].startswith(MARK) or len(row["data.data"]) < 8:
                 continue
@@ -100,10 +165,14 @@ def main():
                               f"{want[0]} marker {want[1]}")
                 break
 
+    compared = check_model(streams, decoded, errors)
+
     for error in errors[:30]:
         print(f"check_tsn: {error}")
     verdict = "FAIL" if errors else "PASS"
-    print(f"check_tsn: {verdict} {args.folder}: {checked} marked frames on {len(expected)} ports, {len(errors)} errors")
+    model_note = f", {compared} numbers of {len(streams)} recovery streams against the model" if streams else ""
+    print(f"check_tsn: {verdict} {args.folder}: {checked} marked frames on {len(expected)} ports{model_note}, "
+          f"{len(errors)} errors")
     return 1 if errors else 0
 
 

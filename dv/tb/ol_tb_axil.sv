@@ -25,6 +25,7 @@ module ol_tb_axil (
   import ol_tb_pkg::*;
 
   int delay_percent = 30;
+  bit protocol_check;
   bit locked;
   longint last_issue;
   longint last_read_accept;
@@ -42,6 +43,39 @@ module ol_tb_axil (
     awprot = 0;
     arprot = 0;
     locked = 0;
+  end
+
+  // the block resets under a transaction: drop every valid and ready and free the bus
+  function automatic void abort();
+    awvalid <= 0;
+    wvalid <= 0;
+    bready <= 0;
+    arvalid <= 0;
+    rready <= 0;
+    locked = 0;
+  endfunction
+
+  // a response stays valid and unchanged until it is taken
+  logic bvalid_held;
+  logic rvalid_held;
+  logic [1:0] bresp_held;
+  logic [1:0] rresp_held;
+  logic [31:0] rdata_held;
+
+  always @(posedge clk) begin
+    if (protocol_check) begin
+      if (bvalid_held && (!bvalid || bresp !== bresp_held))
+        tb_error($sformatf("axi4-lite: write response changed or dropped before bready (bvalid %b bresp %0d)", bvalid,
+                           bresp));
+      if (rvalid_held && (!rvalid || rresp !== rresp_held || rdata !== rdata_held))
+        tb_error($sformatf("axi4-lite: read response changed or dropped before rready (rvalid %b rdata 0x%08x)", rvalid,
+                           rdata));
+    end
+    bvalid_held <= bvalid === 1'b1 && !bready;
+    rvalid_held <= rvalid === 1'b1 && !rready;
+    bresp_held  <= bresp;
+    rresp_held  <= rresp;
+    rdata_held  <= rdata;
   end
 
   task automatic random_wait();

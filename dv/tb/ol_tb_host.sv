@@ -26,7 +26,6 @@ module ol_tb_host (
   int receive_user;
   int capture_fd;
   logic rst_stage;
-  logic block_rst;
 
   function automatic void drive_beat();
     int n = current.data.size();
@@ -49,21 +48,19 @@ module ol_tb_host (
     current = null;
     capture_fd = 0;
     rst_stage = 1;
-    block_rst = 1;
   end
 
-  // The block takes rst through its two-stage synchronizer and holds the
-  // stream rule until then, so a waiting beat stays in place until the block
-  // is in reset. A beat it takes in between belongs to a frame that the reset
-  // discards, so the model does not see it.
+  // The block takes rst through its two-stage synchronizer, so its last
+  // reset edge is the one after rst_stage falls, and a beat driven then is
+  // offered in the first cycle after reset. A beat taken after rst rises
+  // belongs to a frame that the reset discards, so the model does not see it.
   always @(posedge clk) begin
     rst_stage <= rst;
-    block_rst <= rst_stage;
   end
 
   // source
   always @(posedge clk) begin
-    if (block_rst) begin
+    if (rst_stage) begin
       s_tvalid <= 0;
       if (current != null) talker_busy[HOST]--;
       current = null;

@@ -43,7 +43,7 @@ module ol_tb_pcs #(
       tx_ready <= 0;
     end else begin
       rx_valid <= strobe_at(cycle + 1, rx_phase, rate_increment(rate));
-      tx_ready <= strobe_at(cycle + 1, tx_phase, rate_increment(rate));
+      tx_ready <= strobe_at(cycle + 1, tx_phase, rate_increment(rate)) && !pcs_tx_stop[PORT];
     end
     link_up <= pcs_link[PORT];
   end

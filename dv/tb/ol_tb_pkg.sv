@@ -731,6 +731,7 @@ package ol_tb_pkg;
     endfunction
   endclass
 
+`include "ol_tb_model_cbs.svh"
 
   class ol_model;
     // configuration mirror
@@ -1152,6 +1153,8 @@ package ol_tb_pkg;
     endfunction
   endclass
 
+  `include "ol_tb_model_cnt.svh"
+
   // per-port stimulus and configuration shared with the port models
   ol_frame talker_queue[NUM_LINE][$];
   ol_frame host_queue[$];
@@ -1182,4 +1185,5 @@ package ol_tb_pkg;
     if (rx_log_fd != 0) $fdisplay(rx_log_fd, "%0d %0d %s", f.start_cycle, f.ingress, hex_string(f.data));
   endfunction
 
+  `include "ol_tb_model_regs.svh"
 endpackage

@@ -847,6 +847,11 @@ task automatic run_test(string name);
       if (!found) run_mm_test(name, found);
       if (!found) run_tsn_test(name, found);
       if (!found) run_mm2_test(name, found);
+      if (!found) run_cnt_test(name, found);
+      if (!found) run_regs_test(name, found);
+      if (!found) run_lrs_test(name, found);
+      if (!found) run_cbs_test(name, found);
+      if (!found) run_frer2_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

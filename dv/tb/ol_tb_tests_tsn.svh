@@ -449,7 +449,7 @@ task automatic test_cbs_rate();
   longint deadline;
   bit done, stalled;
   ol_shaper_model shaper;
-  real rate, error, excess, allowed;
+  real rate, error, excess, allowed, be_room;
   int first, last;
 
   void'($value$plusargs("cbs_size=%d", size));
@@ -544,7 +544,12 @@ task automatic test_cbs_rate();
     tb_error($sformatf("cbs_rate: rate off the idle slope by %0.3f%%", 100.0 * error));
   if (excess > allowed) tb_error($sformatf("cbs_rate: burst of %0.1f bytes over the slope, hiCredit allows %0.1f",
                                            excess, allowed));
-  if (be_max >= 64 && be_sent < count / 10) tb_error($sformatf("cbs_rate: only %0d best-effort frames interfered", be_sent));
+  // best-effort frames must have used at least half of the line the stream leaves
+  be_room = real'(TSN_LINE_SLOPE - slope) / 65536.0 * real'(shaper.starts[warmup+count] - shaper.starts[warmup]) /
+      (real'(64 + be_max) / 2.0 + real'(CHARGE_OVERHEAD));
+  if (be_max >= 64 && real'(be_sent) < be_room / 2.0)
+    tb_error($sformatf("cbs_rate: only %0d best-effort frames interfered, the line left room for %0.0f", be_sent,
+                       be_room));
 endtask
 
 // back-to-back 65-byte frames on one line port: a quarter stream frames, and

@@ -218,6 +218,11 @@ module tb_top;
   `include "ol_tb_tests_edge.svh"
   `include "ol_tb_tests_tsn.svh"
   `include "ol_tb_tests_mm2.svh"
+  `include "ol_tb_tests_cnt.svh"
+  `include "ol_tb_tests_regs.svh"
+  `include "ol_tb_tests_lrs.svh"
+  `include "ol_tb_tests_cbs.svh"
+  `include "ol_tb_tests_frer2.svh"
 
   // The design's registers hold unknown values until the synchronized reset
   // reaches them, so the bound checkers start after four cycles of reset.
