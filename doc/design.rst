@@ -651,9 +651,10 @@ Credit-based shapers
 
 Each stream queue of a port has its own shaper, and the 32 shapers of a
 port form one ``ol_qm_shaper`` inside ``ol_qm_port``, 288 in all. A shaper
-keeps its parameters (``OL_SHP_*``), its credit and the number of frames
-taken from its queue whose ``DONE`` has not been reported. All three are
-flops, and all are zero after reset. Class queues are not shaped.
+keeps its parameters (``OL_SHP_*``), its credit, the number of frames taken
+from its queue whose ``DONE`` has not been reported, and the charge still
+due for them in whole bytes (19 bits). All are flops, and all are zero after
+reset. Class queues are not shaped.
 
 The charge reports (``tx_charge``), ``link_map`` and the shaper commands
 are registered where they enter ``ol_qm``. The credit is then updated in
@@ -661,11 +662,11 @@ two stages, so that a cycle needs one add:
 
 #. The delta stage decodes the port's two channel reports by
    ``OL_CHG_QUEUE`` for every stream queue and registers the delta, which
-   is the idle slope (zero while stalled) minus 65,536 times the bytes
-   reported for the queue. It also registers whether the queue is idle
-   (neither backlogged nor stalled) and whether a ``DONE`` was reported
-   for it. ``BYTES`` and ``DONE`` count whenever the report names the
-   queue, and ``HELD`` stalls the queue only with ``BUSY``.
+   is the stored idle slope (zero while stalled) minus 65,536 times the
+   bytes reported for the queue, and the bytes alone. It also registers
+   whether the queue is idle (neither backlogged nor stalled). ``BYTES``
+   and ``DONE`` count whenever the report names the queue, and ``HELD``
+   stalls the queue only with ``BUSY``.
 #. The credit stage adds the delta to the credit and, in parallel, forms
    the credit plus the delta minus the upper limit and minus ``loCredit``
    as three-input sums in carry-save form. Their signs select the sum or a
@@ -687,8 +688,10 @@ zero.
    * - charge report, ``link_map``
      - in the credit register from cycle t+3
    * - shaper write
-     - parameters replaced in cycle t+2, and used by the update of the
-       reports of cycle t, which reaches the credit register in cycle t+3
+     - parameters replaced in cycle t+2. The limits and ``en`` are used by
+       the update of the reports of cycle t, which reaches the credit
+       register in cycle t+3, and the slope from the reports of cycle t+1
+       on
    * - shaper read or write
      - ``shp_rsp_valid`` in cycle t+4, with the parameters after the command
        and the credit of cycle t+2
@@ -701,40 +704,78 @@ not empty or its count is not zero. The count has five bits. The read
 engines and transmitters hold far fewer frames of one queue, and the
 checker asserts that it never passes 31.
 
-A shaped queue is offered to the class selectors when its credit is zero
-or more, its count is zero and no ``DONE`` for it is in the delta stage,
-whose charge has not yet reached the credit. The result is registered, and
-the class selector registers its requests again, so a selection uses the
-state of two cycles before it. Nothing can charge the queue in those two
-cycles, because it has no frame outstanding, and the port has only one
-dequeue in flight, so a queue is never selected twice on one eligibility.
-A write that sets ``en`` withdraws the queue from the selectors in its own
-cycle, so that an unshaped queue with frames still outstanding is not
-selected on its old eligibility. An unshaped queue is always offered.
+The channel takes its next descriptor while the current frame is still
+being sent, so eligibility looks ahead to the credit after the frames
+already taken. ``ol_qm_port`` works out the charge due of every descriptor
+that it reads, ``max(LEN + 6, 60) + 24`` for an R-TAG insertion and
+``max(LEN, 60) + 24`` otherwise, from ``OL_DESC_LEN`` and
+``OL_DESC_RTAG_OP``. Whether the editor inserts or removes six bytes
+depends on the frame, so the longer case is taken. The shaper registers the
+descriptor's due with its queue, ``CT`` and drain flags, a cycle after the
+read, and adds the due to the queue's count of bytes due. The bytes of the
+delta stage are taken off it in the same cycle as they reach the credit, so
+the two agree in every cycle. A rest left by a frame that was charged less
+than its due is cleared when the outstanding count is zero.
 
-A queue is offered again only after the ``DONE`` of its frame, and the
-channel asks for its next descriptor while the current frame is still being
-sent. If a lower class has a frame waiting on the same channel, that frame
-is therefore taken first, and a shaped stream never sends two frames back
-to back. Its rate is then limited to one frame for each frame of the other
-queues, whatever its idle slope.
+A shaped queue is offered to the class selectors when the integer part of
+its credit is at least its due, no descriptor of it is between its take and
+the registered read, and no cut-through copy of it is outstanding. A
+cut-through descriptor has no length yet, so its queue waits until its
+outstanding count is zero. The compare is 20 bits wide on registered
+inputs, and its result is registered. The class selector registers its
+requests again, so a selection uses the state of two cycles before it.
+Charges in those two cycles lower the credit and the due alike, and the
+read marker covers the cycles before a taken frame's due is added, so a
+queue is never selected twice on one eligibility. A write that sets ``en``
+withdraws the queue from the selectors in its own cycle, so that an
+unshaped queue with frames still outstanding is not selected on its old
+eligibility. An unshaped queue is always offered.
+
+A shaped queue that is not offered but has credit of zero or more is
+waiting, and the shaper registers that beside eligibility. ``ol_qm_sel``
+counts a waiting queue, if it holds a frame, when it finds the highest
+class present on its channel, but it requests only eligible queues. A
+waiting queue therefore holds back the lower classes of its channel, and
+its frame is selected as soon as it becomes eligible, while queues of its
+own class still go. Waiting ends when the due is paid or the credit falls
+below zero, at the latest with the ``DONE`` of the frames outstanding, so
+the lower classes are never held for longer than those frames take. A wait
+that ends late leaves the line idle for the few cycles that the next
+descriptor takes to reach it.
+
+The waiting rule keeps the selection point of IEEE 802.1Q. The channel
+asks for its next descriptor as soon as a frame starts, when the frame just
+taken is still due in full, so a stream running near its slope is rarely
+eligible at that moment. Without the rule a lower class would take those
+turns, and the stream would make up its rate later from the credit gained
+meanwhile, as long as ``hiCredit`` leaves room for it. With the rule, a
+shaped frame that waits only for the charge of the frames ahead of it keeps
+its place, at the cost of a few idle cycles when a wait ends late.
 
 The shapers rely on ``CBS_HI`` not negative and ``CBS_LO`` not positive,
 as the interface specification requires. Under that rule no parameter write
 can make a credit of zero or more negative.
 
-The shapers have a unit testbench with a reference model of the credit
-rules. It drives random charge reports on both channels, holds, link drops,
-drained copies, parameter writes and reads, and compares every credit in
-every cycle and every read response. It then measures six streams of 64,
-65, 71, 72, 512 and 1,522-byte frames sharing a 10 Gb/s transmitter, with
-idle slopes in proportion to the frame sizes and a total load of 45, 60 or
-80 percent of the line set by the seed. Over 10,000 frames after 100 frames
-of warm-up, each stream's rate must be within 0.5% of its idle slope. Over
+The shapers have a unit testbench with a reference model of the credit,
+due and selection rules. It drives random charge reports on both channels,
+holds, link drops, drained and cut-through copies, frames charged less than
+their due, parameter writes and reads, and compares every credit,
+eligibility and waiting bit in every cycle and every read response. Its
+transmitter model takes the next frame of a channel while the current one
+is on the line, with one descriptor held beside it. It then measures six
+streams of 64, 65, 71, 72, 512 and 1,522-byte frames of one class sharing a
+10 Gb/s transmitter with best-effort frames of a lower class, which are
+taken whenever no stream queue is eligible or waiting. The idle slopes are
+in proportion to the frame sizes, with a total load of 45, 60 or 80 percent
+of the line set by the seed. Over 10,000 frames after 100 frames of
+warm-up, each stream's rate must be within 0.5% of its idle slope. Over
 every interval, the bytes charged beyond the idle slope's share must not
 exceed ``hiCredit`` plus one frame and its overhead. A seventh stream is
 held off in long spells so that its credit reaches ``hiCredit``, and its
-burst must come within half of that bound.
+burst must come within half of that bound. A last run sends one stream of
+64-byte frames at three quarters of the line against best-effort frames,
+under the same rate and burst checks. In both runs the best-effort frames
+must get at least half of the line that the streams leave.
 
 Egress
 ------
@@ -893,7 +934,35 @@ a fixed four cycles after its address is taken: registers are sampled one
 cycle after the address is taken, and counters show the increments of every
 cycle before the one in which the address was taken. Counter events from
 the units are registered once and then added, so a counter never sees more
-than one event a cycle, apart from ``LEARN_FAIL``, which adds a count.
+than one event a cycle, apart from ``LEARN_FAIL``, which adds a count. A
+write is applied in the cycle after both its address and data are held,
+and the write response is raised at the same edge, so the response marks
+the first cycle of the new value. ``IRQ_STATUS`` takes the causes of a
+cycle at the same edge as a clear, cause after clear, so a cause never
+meets a clear without being kept.
+
+The port statistics page (``0x1000`` to ``0x123F``) is held in
+``ol_csr_stats``. Its eight event counters per port sit at the index of
+word offset bits 2:0 and use the same counter block as the port counters.
+The receive drop causes come with ``OL_RXEV_DROP`` in ``OL_RXEV_CAUSE``, the
+admission refusal kinds with ``adm_drop_event`` in ``adm_drop_kind``, and
+``flush_event`` of ``ol_qm`` counts ``TX_FLUSHED``. A cause outside the
+three receive drop causes is counted as backlog, so every drop is counted
+once. The byte counts (``ol_csr_bytes``) add the length of the registered
+event to a 32-bit low half and register its carry, which the high half
+adds in the next cycle. The exact count is therefore the high half plus the
+pending carry. That sum is the next value of the high half, and a read of
+the low half copies it into the counter's latch, so a low and a high read
+give the count of the low read's sample cycle without a 64-bit adder. The
+low read's sample is also the latch's write, one cycle after the address is
+taken, as for every counter.
+
+``PORT_CMD`` keeps one flush bit per port in ``ol_csr_regs``, driven as
+``cfg_flush``. A write of 1 sets it when it is clear, and ``flush_done``
+from ``ol_qm`` clears it. ``ol_qm`` raises ``flush_done`` only after
+``cfg_flush`` has been high for a cycle and every queue of the port is
+empty, so a write of 1 in the cycle of ``flush_done`` finds the bit still
+set and is ignored.
 
 The MAC merge page of the line ports (``0x0800`` to ``0x09FF``) is held in
 ``ol_csr_mm``. It keeps ``MM_CTRL`` and ``MM_PRE_MASK`` per port, drives
@@ -903,7 +972,8 @@ them as ``cfg_mm`` (fields ``OL_MMCFG_*``) and ``cfg_pre_mask``, returns
 ``OL_TXEV_FRAG``, ``OL_TXEV_HOLD``, ``OL_TXEV_MM_DROP`` and
 ``OL_TXEV_UNDERRUN``. Its counters sit in a block of sixteen per port, at
 the index of their word offset (4 to 12), so a read never indexes past the
-block. ``OL_TXEV_VERIFY_CHG`` of any port sets ``IRQ_STATUS`` bit 2.
+block. ``OL_TXEV_VERIFY_CHG`` of any port, raised by ``ol_tx`` on every
+change of ``mm_status``, sets ``IRQ_STATUS`` bit 2.
 
 The recovery counter page (``0x0A00``) is held in ``ol_csr_frer``. A write
 of ``FRER_CMD`` sends one request on the counter read port of ``ol_frer``
@@ -919,7 +989,12 @@ underrun events of the line ports, by the rogue and reset strobes of
 The host egress deframer (``ol_csr_host_out``) drives the charge report of
 port 8 one cycle after each beat taken on ``m_axis``, with the beat's byte
 count and 20 bytes more with the last beat. Port 8 has one channel, so its
-preemptable report is zero.
+preemptable report is zero. It also sums the bytes of each frame on
+``m_axis`` for ``TX_BYTES`` of port 8, and the host framer sums the bytes of
+each good frame taken on ``s_axis`` for ``RX_BYTES``. The framer reports a
+dropped frame with cause ``OL_RXDROP_DIS`` while ``rx_en`` is clear and
+``OL_RXDROP_FULL`` otherwise, since it holds the host back instead of
+dropping for backlog.
 
 Frame replication and elimination
 ---------------------------------

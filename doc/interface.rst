@@ -123,11 +123,15 @@ Clock and reset
 ---------------
 
 There is one clock and one reset domain. ``rst`` passes through a two-stage
-synchronizer, so the block is in reset from the second rising edge at which
-``rst`` is sampled high until two edges after it is sampled low. ``rst`` must
-be held for at least four cycles.
+synchronizer. When ``rst`` is first sampled high at rising edge ``n``, the
+block takes its reset at edge ``n + 2`` and every later edge while it lasts.
+When ``rst`` is first sampled low at edge ``k``, edge ``k + 1`` is the last
+at which the block takes its reset and edge ``k + 2`` the first at which it
+acts on its inputs, so the cycle that ends at edge ``k + 2`` is the first
+cycle after reset. ``rst`` must be held for at least four cycles.
 
-During reset every output is at its reset value: ``m_tx_valid``,
+From edge ``n + 2`` until the first cycle after reset, every output is at
+its reset value: ``m_tx_valid``,
 ``s_axis_tready``, ``m_axis_tvalid``, ``irq`` and every AXI4-Lite ready and
 valid are low. After reset the block initializes its free lists and tables,
 which takes 4,200 cycles at most, and then sets ``STATUS.ready``.
@@ -311,8 +315,10 @@ port. A frame whose every copy is refused is dropped, and it is not counted in
 ``RX_DROP``. An admitted frame
 that runs out of cells is truncated and ends bad.
 
-Each egress port holds up to 2,008 waiting copies. Its descriptor store has
-2,048 entries, and 40 of them are kept as the empty tails of its queues.
+Each egress port holds up to 2,008 copies in its queues, besides the copies
+already taken from them for transmission (see ``PORT_CMD``). Its descriptor
+store has 2,048 entries, and 40 of them are kept as the empty tails of its
+queues.
 
 Host stream port
 ----------------
@@ -450,21 +456,65 @@ held by preemption (preempted, and not yet continued). In each cycle:
    ``m_axis`` count, with the same 20 for each frame.
 #. The result is held between ``CBS_LO`` and ``CBS_HI``.
 
-A frame of a shaped queue is taken for transmission only when its credit is
-zero or more and the previous frame of the queue has been sent in full, so
-it has been charged. A frame that ended bad is drained without being sent
-and is not charged. A frame ended early by the link going down or by an
-abort is charged for the bytes sent. The long-run rate of a backlogged
-shaped stream, in bytes charged, is its idle slope, and its bursts are
-bounded by ``CBS_HI``.
+A port takes the next frame of a channel while the current one is still
+being sent, so selection looks ahead to the credit that the queue will have
+once its frames already taken are charged. Each shaped queue has a charge
+due, in bytes. When a stored copy is taken from the queue, its due grows by
+
+``max(L + e, 60) + 24``
+
+where ``L`` is the stored length of the frame without FCS, ``e`` is 6 when
+the stream has ``ST_CFG0.gen`` set and the port is not in
+``ST_CFG0.rm_ports`` and 0 otherwise, 60 is the padded minimum and 24 is the
+FCS and the per-frame 20. Every byte charged to the queue takes one off the
+due, which never goes below zero. The due can exceed the bytes that the frame
+is charged (an R-TAG already present, a removal, port 8, a frame ended
+early). That rest is kept until every frame taken from the queue has been
+sent in full or drained, and it is then dropped.
+
+A shaped queue is eligible when its credit is at least 65,536 times its
+due, and no cut-through copy taken from it is still outstanding. The length
+of a cut-through copy is not known when it is taken, so its queue waits for
+that copy to be charged in full, as it is sent. A shaped queue that holds a
+frame and has credit of zero or more, but is not eligible, is waiting. A
+waiting queue is not selected, but while it waits no queue of a lower class
+is selected on its channel. Queues of its own class and of higher classes
+are selected as usual. A shaped frame therefore goes as soon as the charges
+of the frames before it allow, and a best-effort frame of a lower class
+cannot slip in ahead of it. The selection of a cycle uses the credit and
+the due of two cycles before. Charges in between lower both by the same
+amount.
+
+A frame that ended bad is drained without being sent and is not charged,
+and it adds nothing to the due. A frame ended early by the link going down
+or by an abort is charged for the bytes sent. The long-run rate of a
+backlogged shaped stream, in bytes charged, is its idle slope, as long as
+the port can send that rate, and its bursts are bounded by ``CBS_HI``.
 
 Registers
 ---------
 
 Registers are 32 bits wide. Reads of unused addresses return zero and writes
 to them are ignored. Both return ``OKAY``. Write strobes are honored per
-byte. Counters are 32 bits, count up from zero and wrap. An increment in the
-same cycle as a read is counted after the read.
+byte. Frame and event counters are 32 bits, count up from zero and wrap
+from 0xFFFFFFFF to 0. Byte counters are 64 bits and are read as two
+registers. A read of the low half also copies the high half of the same
+count into a latch, and reads of the high half return that latch until the
+next read of the low half, so a low read followed by a high read gives one
+consistent value. No counter is cleared by a read or a write.
+
+The block serves one write and one read at a time, and a read and a write
+can proceed together. When the later of the AW and W handshakes of a write
+is in cycle ``h``, ``s_axil_bvalid`` rises in cycle ``h+2``, and the write
+is applied at the clock edge between cycles ``h+1`` and ``h+2``, to the
+state of cycle ``h+1``. From the first cycle in which ``s_axil_bvalid`` is
+high the register reads its new value and the units work with it. ``s_axil_rvalid`` rises four
+cycles after the AR handshake. A register other than a counter returns its
+value in the cycle after the AR handshake, so it shows a write whose
+``s_axil_bvalid`` rose in that cycle or earlier. A counter returns every
+event that its unit reported to ``ol_csr`` before the cycle of the AR
+handshake. An event reported in that cycle or later is counted after the
+read and seen by the next read, so no increment is lost.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -491,8 +541,8 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] link change on any line port, [1] learn failure, [2] verify
-       status change on any line port, [3] transmit underrun on any line
+     - [0] link change on any line port, [1] learn failure, [2] change of
+       ``MM_STATUS`` on any line port, [3] transmit underrun on any line
        port, [4] rogue frame or recovery reset on any stream, [5] copy of a
        stream frame refused admission on any port
    * - 0x000C
@@ -527,8 +577,48 @@ Global registers
      - 4096 once ready
      - [12:0] free cells in the buffer
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. A cause that
-arrives in the cycle of a write-one-to-clear of its bit stays set.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero, in the same
+cycle as the register bits. A cause sets its bit at a clock edge, and the
+bit reads 1 from the cycle after that edge. The table gives that first
+cycle for an event seen at the ports in cycle ``t``, with the block otherwise
+idle. A write-one-to-clear is applied at the edge at which its
+``s_axil_bvalid`` rises. A bit whose cause sets it at that same edge stays
+set, so it reads 1 in the first cycle of ``s_axil_bvalid``. A bit set at an
+earlier edge is cleared, and a cause at a later edge sets it again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - event in cycle ``t``
+     - bit reads 1 from
+   * - 0
+     - ``link_up`` of a line port differs from its value in cycle ``t-1``
+     - ``t+1``
+   * - 1
+     - word with the terminate character of a frame whose learn is lost
+     - ``t+12``, later while learns wait in the learn queue
+   * - 2
+     - word with the terminate character of a respond mPacket that ends a
+       verify exchange as succeeded
+     - ``t+8``
+   * - 2
+     - any other change of ``MM_STATUS`` bits 3:0 (verify timeout, link,
+       ``MM_CTRL`` change), with ``t`` the first cycle of the new value
+     - ``t+1``
+   * - 3
+     - ``m_tx_data`` word with the error character of an underrun
+     - ``t+2``
+   * - 4
+     - start word of a rogue frame, untagged with its R-TAG after the
+       source address
+     - ``t+20``, later while other headers wait for classification
+   * - 4
+     - recovery reset by the timer
+     - the cycle after the reset, with no port event
+   * - 5
+     - start word of a frame whose stream copy is refused admission
+     - ``t+22``, later while other headers wait for classification
 
 FDB access
 ~~~~~~~~~~
@@ -563,13 +653,24 @@ FDB access
      - write: [1:0] command (1 insert, 2 delete, 3 lookup); read: [31] busy,
        [1:0] result of the last command (0 done, 1 not found, 2 bucket full)
 
-MAC bits 47:40 are the first byte of the address on the wire. A host write
-to ``FDB_DATA`` in the cycle in which a command completes keeps the host's
-value. A write of a
-nonzero command starts it, and ``busy`` stays set until it is done. A
-command written while ``busy`` is set is ignored. An insert of an address
-that is present overwrites its port and static bit. A lookup returns the
-entry's port, static bit and valid bit in ``FDB_DATA``.
+MAC bits 47:40 are the first byte of the address on the wire. A write of a
+nonzero command starts it with the address, VID, port and static bit staged
+in the cycle before its ``s_axil_bvalid`` rises, and ``busy`` stays set
+until it is done. A command write applied while ``busy`` is set is ignored,
+also in the cycle in which the previous command completes. An insert of an
+address that is present overwrites its port and static bit. A lookup
+returns the entry's port, static bit and valid bit in ``FDB_DATA``. A host
+write to ``FDB_DATA`` applied in the cycle in which a lookup completes keeps
+the host's value.
+
+An insert or delete writes its bucket in the cycle in which it completes.
+Frames whose header is classified after that cycle use the new entry, and
+earlier ones the old entry. Host commands and learns share one write engine
+and are applied in the order in which they reach it, a host command first
+when both arrive in the same cycle. So a learn that reaches the engine
+after a delete of its address adds the address again, and a learn that
+reaches it after an insert of a dynamic entry moves the entry to the
+learning port. A static entry is never changed by a learn.
 
 Stream table access
 ~~~~~~~~~~~~~~~~~~~
@@ -618,10 +719,25 @@ Stream table access
      - write: [0] commit the staged entry at ``ST_INDEX``, [1] read the
        entry at ``ST_INDEX`` into the staging registers; read: [31] busy
 
-A write of ``ST_CMD`` with both bits set runs the commit only. A read of an
-entry that was never committed since reset returns zero. A commit
-replaces the whole entry in one cycle. Frames whose header is
-classified before that cycle use the old entry and later ones the new entry.
+A write of ``ST_CMD`` with both bits set runs the commit only. A command
+write applied while ``busy`` is set is ignored, also in the cycle in which
+the previous command completes. A read of an entry that was never committed
+since reset returns zero. A host write to a staging register applied in the
+cycle in which a read answer arrives keeps the host's value, and the other
+staging registers take the answer.
+
+A commit replaces the whole entry in one cycle. Frames whose header is
+classified before that cycle use the old entry and later ones the new entry,
+for the key, the egress bitmap, ``class``, ``sq_valid``, ``sq``, ``gen``,
+``rcv`` and ``rm_ports``. A frame keeps the class and stream queue it was
+classified with until it leaves, so copies already queued stay in their
+queues. The recovery fields (``rcv``, ``hist_m1`` and ``reset_time``) also
+go to the stream's recovery state, which the commit resets as a recovery
+reset does, without counting it in ``FRER_RESETS``. Every frame of the
+stream classified after the commit is decided after that update. A frame of
+the stream classified before the commit and not yet decided may be decided
+before or after it, in either order, so software commits a recovery stream
+while none of its frames are in flight when it needs one outcome.
 
 Stream recovery counters
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,7 +801,8 @@ The seven counters of each stream are 32 bits and wrap. A copy takes the
 counters as they stand in one cycle while ``busy`` is set, and the
 registers keep those values until the next copy. Events of that cycle and
 later are counted in the stream and seen by the next copy. A write of
-``FRER_CMD`` while ``busy`` is set is ignored.
+``FRER_CMD`` applied while ``busy`` is set is ignored, also in the cycle in
+which the previous copy completes.
 
 Shaper registers
 ~~~~~~~~~~~~~~~~
@@ -796,6 +913,11 @@ Port ``p`` (0 to 8) has its registers at ``0x0100 + 0x40*p``.
      - RO
      - link
      - [0] link up, the live ``link_up`` input (always 1 on port 8)
+   * - 0x1C
+     - ``PORT_CMD``
+     - RW
+     - 0
+     - write: [0] flush the port's queues; read: [0] flush running
    * - 0x20
      - ``RX_FRAMES``
      - RO
@@ -840,7 +962,125 @@ Port ``p`` (0 to 8) has its registers at ``0x0100 + 0x40*p``.
 
 A change of ``PORT_CTRL`` takes effect between frames. A frame under way on
 a port whose ``rx_en`` is cleared is completed, and later frames are
-counted in ``RX_DROP``.
+counted in ``RX_DROP``. While ``tx_en`` of a line port is clear, the port
+completes the frame on the line and starts no other, and copies already
+queued for it or taken from its queues wait until ``tx_en`` is set again.
+
+A write of 1 to ``PORT_CMD`` bit 0 starts a flush of egress port ``p``, and
+the bit reads 1 from the first cycle of the write's ``s_axil_bvalid`` until
+the flush ends. While it runs, every copy queued on
+the port, in any of its 40 queues, is taken from its queue in queue order
+and discarded without being sent, whether the link is up or down, and is
+counted in ``TX_FLUSHED``. A copy whose frame is still arriving is taken
+when its frame has ended. Copies that the port took from its queues
+before the flush started are not discarded: the frame on the line, a held
+preemptable frame, and up to four more copies per channel that wait in the
+port's read engine are sent as usual, after the link comes back if it is
+down. The flush ends in the first cycle in which
+every queue of the port is empty, and the bit reads 0 from the cycle after.
+Copies admitted while it runs are discarded too, so software clears
+``PORT_CTRL.tx_en`` first when the port must end up empty. A discarded copy
+is not charged to its shaper. A write of 1 applied while a flush runs, also
+in the cycle in which it ends, and a write of 0, change nothing.
+
+Port statistics
+~~~~~~~~~~~~~~~
+
+Port ``p`` (0 to 8) has these counters at ``0x1000 + 0x40*p``. The byte
+counts are frames from destination address to FCS: as received for
+``RX_BYTES``, and as sent (after R-TAG editing and padding, once per
+preemptable frame) for ``TX_BYTES``. On port 8 they are the bytes of the
+AXI4-Stream frames, without FCS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - ``RX_BYTES_LO``
+     - RO
+     - 0
+     - bytes of the frames counted in ``RX_FRAMES``, bits 31:0
+   * - 0x04
+     - ``RX_BYTES_HI``
+     - RO
+     - 0
+     - the same count, bits 63:32, as latched by the last read of
+       ``RX_BYTES_LO``
+   * - 0x08
+     - ``TX_BYTES_LO``
+     - RO
+     - 0
+     - bytes of the frames counted in ``TX_FRAMES``, bits 31:0
+   * - 0x0C
+     - ``TX_BYTES_HI``
+     - RO
+     - 0
+     - the same count, bits 63:32, as latched by the last read of
+       ``TX_BYTES_LO``
+   * - 0x10
+     - ``RX_DROP_DIS``
+     - RO
+     - 0
+     - frames of ``RX_DROP`` that started while ``rx_en`` was clear or
+       before ``STATUS.ready``
+   * - 0x14
+     - ``RX_DROP_FULL``
+     - RO
+     - 0
+     - frames of ``RX_DROP`` that started while fewer than 32 cells were
+       free
+   * - 0x18
+     - ``RX_DROP_BACKLOG``
+     - RO
+     - 0
+     - frames of ``RX_DROP`` that started while three earlier frames of the
+       port waited for classification
+   * - 0x1C
+     - ``ADM_DROP_LINK``
+     - RO
+     - 0
+     - copies of ``ADM_DROP`` refused because the port's link went down
+   * - 0x20
+     - ``ADM_DROP_DESC``
+     - RO
+     - 0
+     - copies of ``ADM_DROP`` refused for want of a free descriptor
+   * - 0x24
+     - ``ADM_DROP_CELL``
+     - RO
+     - 0
+     - copies of ``ADM_DROP`` refused because the buffer had no free cell
+   * - 0x28
+     - ``ADM_DROP_LIMIT``
+     - RO
+     - 0
+     - best-effort copies of ``ADM_DROP`` refused by the cell or
+       descriptor reserve or by ``PORT_BE_LIMIT``
+   * - 0x2C
+     - ``TX_FLUSHED``
+     - RO
+     - 0
+     - copies discarded by a flush
+
+Every frame in ``RX_DROP`` is counted in exactly one of the three
+``RX_DROP_*`` counters, and every copy in ``ADM_DROP`` in exactly one of the
+four ``ADM_DROP_*`` counters. Where several causes hold at once, the first
+in table order is counted. A total and its cause counter are raised by the
+same event, in the same cycle. Offsets 0x30 to 0x3C read as zero. On port 8
+a frame is dropped only while ``rx_en`` is clear (``RX_DROP_DIS``) or fewer
+than 32 cells are free (``RX_DROP_FULL``), because ``s_axis_tready`` holds
+the host back before ``STATUS.ready`` and while classification is behind.
+
+Each byte counter has its own latch, written only by a read of its own low
+half, and reads of other registers leave it unchanged. A read of a high half
+before any read of its low half since reset returns zero. The latch holds
+bits 63:32 of the same count whose bits 31:0 the low read returned, so the
+two reads give one exact 64-bit count.
 
 MAC merge
 ---------
@@ -1088,4 +1328,5 @@ Verify status 5 (disabled) is shown while ``tx_en`` is clear or
 ``verify_dis`` is set, and MAC merge active follows the rule above.
 
 The MAC merge counters are 32 bits and wrap, as every other counter. A
-change of the verify status on any line port sets ``IRQ_STATUS`` bit 2.
+change of ``MM_STATUS`` (verify status or MAC merge active) on any line port
+sets ``IRQ_STATUS`` bit 2.
