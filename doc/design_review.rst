@@ -24,8 +24,8 @@ so.
      - Every open cell is committed partly at its port's write slot, and
        read engines capture commits from the write bus.
      - ``ct_latency``: every port pair at every wheel phase at 1, 2.5, 5
-       and 10 Gb/s, with underrun check (1 Gb/s misses, see README known
-       issues); ``tb_ol_buf`` paced cut-through phase
+       and 10 Gb/s, with underrun check; ``tb_ol_buf`` paced cut-through
+       phase
    * - 2
      - With two staging cells, back-to-back frames of 64k+5 to 64k+19 bytes
        at 10 Gb/s need a full cell, a final cell and the next frame's first
@@ -94,16 +94,24 @@ so.
      - One accumulator per shaper, updated every cycle.
      - ``tb_ol_qm_shaper`` (credit against a reference model every cycle,
        burst bound); credit range assertion on every shaper; ``cbs_rate``
-       (burst bound with 64-byte frames, fails on rate, see README known
-       issues)
+       (burst of 1,165 bytes against 1,477 allowed); ``cbs_burst`` passes (seed 145: hiCredit
+       of one to eight frames, longest back-to-back runs of 2, 6, 3 and 11
+       frames against bounds of 2, 6, 3 and 11, credit read at hiCredit
+       while held off, 108 reads within range and against the credit
+       replay); ``cbs_rewrite`` passes (seed 146: four commits while frames
+       leave, 132 reads against the replay, credit zero while en is clear)
    * - 11
      - Charging credit per word makes frames of 65 and 71 bytes cost the
        same.
      - serious
      - Charge by bytes sent plus the fixed overhead.
      - ``tb_ol_qm_shaper``: rate over 10,000 frames of 64, 65, 71, 72, 512
-       and 1,522 bytes; ``cbs_rate``: rate over 10,000 frames of 64 bytes
-       with best-effort traffic, fails (README known issues)
+       and 1,522 bytes; ``cbs_rate``: -0.030% over 10,000 frames of 64 bytes at 3/4 of
+       10 Gb/s with best-effort traffic; ``cbs_sizes``
+       at 3/4 of 10 Gb/s with best-effort traffic, one run per size, all
+       pass: -0.024%, +0.077%, +0.061% and -0.084% over 10,000 frames of
+       64, 65, 71 and 72 bytes, -0.009% over 1,700 frames of 512 bytes and
+       +0.009% over 600 frames of 1,522 bytes
    * - 12
      - A learn and a host FDB write to one bucket overwrite each other.
      - serious
@@ -122,7 +130,7 @@ so.
        egress near 64% with 64-byte frames.
      - moderate
      - The next descriptor is taken while the current frame is sent.
-     - ``b2b64`` (measured 100.00% of line rate)
+     - ``b2b64`` (measured 99.99% of line rate, see README known issues)
    * - 15
      - The express bound measured from enqueue cannot hold for a
        store-and-forward frame.
@@ -146,8 +154,12 @@ so.
      - moderate
      - Sweep resets go through the frame pipeline.
      - recovery pipeline model (``make model``), ``tb_ol_frer``;
-       ``frer_wrap_timer`` fires the timer at the top level but aims no
-       frame at the sweep
+       ``frer_wrap_timer`` fires the timer at the top level;
+       ``frer_timer_frame`` decides a duplicate about every five cycles
+       through four reset windows and passes (seeds 147 and 148: one pass
+       in each window, 20,412 to 24,712 cycles after the last pass, resets
+       counted once each), although the ports do not show whether a decision fell
+       in the very cycle of the reset
    * - 19
      - R-TAG removal from a 64-byte frame leaves a runt.
      - moderate
@@ -204,5 +216,5 @@ so.
        window, and good frames are discarded until the next reset.
      - serious
      - Rollback restores the take-any state.
-     - recovery pipeline model (``make model``), ``tb_ol_frer``; no
-       top-level test yet
+     - recovery pipeline model (``make model``), ``tb_ol_frer``,
+       ``frer_bad_after_reset``

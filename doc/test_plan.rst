@@ -150,7 +150,8 @@ Top-level tests
    * - ``cbs_rate``
      - a shaped stream of 64-byte frames at 3/4 of 10 Gb/s with best-effort
        frames of 64 to 1,522 bytes on the same egress; rate over 10,000
-       frames, burst bound and credit range
+       frames, burst bound, credit range, and best-effort frames using at
+       least half of the line that the stream leaves
    * - ``loss_b2b65``
      - back-to-back 65-byte frames on all eight line ports at 10 Gb/s, a
        quarter of them shaped or class 7 stream frames, over a third
@@ -168,6 +169,103 @@ Top-level tests
    * - ``frer_reset_traffic``
      - reset during generated and recovered traffic, an access in the first
        cycle after it; counters zero, table empty, numbers again from 0
+   * - ``frer_bad_after_reset``
+     - after a reset by the timer, a far-off number passed in the take-any
+       state, cut through to three ports and ended bad, then good frames
+       with the stream's next numbers, each of which must pass; after a second
+       timer reset, a bad far-off copy during which the next number passes,
+       so only the bad number is unmarked and a late duplicate is
+       discarded; counters against the model and against values worked out
+       from the specification, ``IRQ_STATUS`` bit 4 clear (no rogue frame)
+   * - ``cbs_sizes``
+     - a shaped class 6 stream at 3/4 of 10 Gb/s and best-effort class 0
+       frames of 64 to 1,522 bytes on one 10 Gb/s port, one run per stream
+       frame size (``+cbs_sizes``) of 64, 65, 71, 72, 512 and 1,522 bytes;
+       charged rate over whole frames within 0.5% of the idle slope, over
+       10,000 frames at 64 to 72 bytes, 1,700 at 512 and 600 at 1,522
+       (``+cbs_frames``), burst bound, and credit reads against the credit
+       replayed from the frames that left
+   * - ``cbs_burst``
+     - a shaped stream at 1/4 of 10 Gb/s with hiCredit of one to eight of
+       its frames, held off by class 7 frames from two ports and by
+       best-effort frames of up to 1,522 bytes, then released; credit reads
+       hiCredit while held off, stays between loCredit and hiCredit and
+       follows the replay, burst bound, and no more frames back to back
+       than hiCredit allows
+   * - ``cbs_rewrite``
+     - a shaper's four parameters committed four times while its frames
+       leave (smaller hiCredit, en cleared, en set again with both command
+       bits), then a command to port 9; every commit reads back whole, the
+       credit is in the new range at once and zero while en is clear, the
+       credit follows the replay across commits, and every frame leaves
+       once and in order
+   * - ``frer_timer_frame``
+     - duplicates of a recovery stream's last passed number from seven
+       ports, one decided about every five cycles, through four reset
+       windows (``reset_time`` of 2 ticks), then a silent window; one frame
+       passes in each window and inside it, the others are discarded, the
+       resets counter counts one per window and none again while silent
+   * - ``counters_all``
+     - every port counter of every port driven by its event and compared
+       with the model after each phase: good frames with the frame and byte
+       counters read back to back while they count, the byte count latch
+       (low read, count moves, high read), receive errors, receive disabled,
+       transmit underrun, learning into a full bucket,
+       the descriptor reserve, a full descriptor store and the link lost
+       around classification, and the MAC merge receive and transmit
+       counters; ``RX_DROP_FULL``, ``RX_DROP_BACKLOG`` and ``ADM_DROP_CELL``
+       are not driven and must stay zero, and the byte counts stay below
+       2^32, so the high half is only seen as zero
+   * - ``adm_be_limit``
+     - ``PORT_BE_LIMIT`` of 20 cells on a port whose transmitter is
+       stopped, 40 back-to-back one-cell best-effort copies; exactly 20
+       refused and counted in ``ADM_DROP`` and ``ADM_DROP_LIMIT``
+   * - ``irq_causes``
+     - each ``IRQ_STATUS`` cause raised by its port event with and without
+       its enable, the ``irq`` level and the write of one to clear; the
+       delays from port event to ``irq`` and from write handshake to its
+       fall are measured and compared with the interrupt table, and a clear
+       is then swept over seven cycles around the cycle of a new cause,
+       which must stay set from that cycle on
+   * - ``table_rewrite``
+     - a stream table entry (egress ports, class and R-TAG removal), an FDB
+       entry and the class of a stream queue rewritten while frames that use
+       them arrive and wait; every frame follows the old or the new entry
+       whole, in arrival order, and nothing is lost or duplicated
+   * - ``port_flush``
+     - ``PORT_CMD`` flush of a line port with copies in four of its queues,
+       with the link up, with it down and with ``tx_en`` left set, and of
+       the host port held by ``m_axis_tready``; a frame still arriving keeps
+       the flush running, ``TX_FLUSHED`` counts the discarded copies, no
+       more than the frame on the line and one copy taken behind it leave,
+       later frames are forwarded and ``FREE_CELLS`` returns to 4,096
+   * - ``regs_reset``
+     - after reset and ``STATUS.ready``, every register of the register
+       description read under AXI4-Lite backpressure against its reset
+       value, every unused address below 0x1400 and a sample above it read
+       as zero with ``OKAY``, every stream entry, recovery counter set and
+       shaper read as zero
+   * - ``regs_rw``
+     - every read-write register written with fixed and random patterns and
+       byte strobes and read back, read-only registers and unused addresses
+       written without effect, ``IRQ_STATUS`` cleared only by a one with its
+       strobe and ``irq`` following it, the FDB, stream table, recovery
+       counter and shaper commands with their strobe, both-bits and
+       out-of-range cases, a flush of a 1 Gb/s port with 12 frames queued
+       against ``TX_FLUSHED``, byte counters over frames of known length
+   * - ``reset_first_cycle``
+     - an AXI4-Lite access, a start word on every line port and a host
+       stream beat in the first cycle after reset, and again just after
+       ``STATUS.ready`` is read; nothing accepted and every output at its
+       reset value while in reset, early line frames dropped and counted in
+       ``RX_DROP`` and ``RX_DROP_DIS``, the early host frame held until ready
+       and forwarded, the later frames forwarded
+   * - ``reset_tables``
+     - reset alone in random traffic on every port while stream table, FDB
+       and shaper commands are written; every register, stream entry,
+       recovery counter set and shaper reads its reset value, the old FDB
+       addresses are gone, and later traffic, including frames to the old
+       stream and FDB addresses, is forwarded as the reference model says
 
 Unit benches: ``tb_ol_tx`` (legal points, fragment counts under hold, verify
 and respond, failed verify, abort on disable and link down, against its own
@@ -190,7 +288,10 @@ Recovery cases
 
 Each case comes from the recovery pipeline model (FRER recovery pipeline
 model in the model description). Cases 1, 2, 3 and 5 run at the top level as
-phases of ``frer_rollback``, and cases 4 and 6 are not aimed at there. On
+phases of ``frer_rollback``. Case 6 is aimed at by ``frer_timer_frame``, which
+has frames of the stream decided about every five cycles through the whole
+reset window, although the ports do not show whether one of them fell in the
+very cycle of the reset. Case 4 is not aimed at there. On
 the unit, ``tb_ol_frer`` runs cases 1 and 3 as directed phases, and its
 exact runs compare every decision of random interleavings against its model
 and count, and require, held frames forwarded and dropped, held frames
@@ -220,14 +321,32 @@ Stream checks
 Every frame of the FRER and shaping tests carries the EtherType ``0x88B5``
 followed by ``0xC81B`` and a 16-bit marker. The testbench writes the marked
 frames it expects on each port, in order, with their R-TAG numbers, and
-``check_tsn.py`` decodes the captures with tshark and compares them. A frame
-is charged its bytes as it leaves plus 20. The burst check takes every pair
+``check_tsn.py`` decodes the captures with tshark and compares them. For
+``frer_two_paths`` and ``frer_wrap_timer`` the testbench also writes the
+reference model's pass order of each recovery stream, and the script requires
+the numbers decoded on each egress port of the stream to be that order: the
+R-TAG sequence number where the R-TAG is kept, and the marker, which these
+tests set to the sequence number, where it is removed. A frame is charged its
+bytes as it leaves plus 20. The burst check takes every pair
 of starts of the shaped stream's frames and requires the bytes charged to
 the frames between them to exceed what the idle slope earns in that time by
 no more than hiCredit plus 40 cycles of idle slope, which covers start-word
-timing. At the top level the rate is measured with 64-byte frames only, and
-the run stops with an error once it has taken a quarter more time than the
-idle slope needs.
+timing. Frames sent back to back, each within its predecessor's time on the
+line plus one word, may number at most ``hiCredit / (c * (1 - s / r))`` plus
+one, with ``c`` the bytes charged per frame, ``s`` the idle slope and ``r``
+the line rate, and hiCredit again widened by 40 cycles of idle slope. The
+rate runs stop with an error once they have taken a quarter more time than
+the idle slope needs. Over ``n`` frames of ``c`` bytes the rate measured
+from start to start can differ from the idle slope by the change of credit
+between the two starts, at most hiCredit (800 cycles of idle slope), so the
+frame counts keep that below 0.17%.
+
+The credit replay follows the shaping rules of the interface specification
+over the frames that left the port, each charged evenly from its first to
+its last byte and the 20 bytes with the last one. Every ``CBS_CREDIT`` read
+must lie within the replayed credit over the cycles from the read command
+to the end of ``busy``, widened by 64 bytes and 48 cycles at the line rate
+for the lag of the charge reports.
 
 Cover points
 ------------
