@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and read only the requirements and the plan. A second review of the plan
 added rows 22 to 27. Each row gives the failing case, its severity, the fix
-and the test or run that covers it. A row whose test does not exist yet says
-so.
+and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1

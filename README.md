@@ -57,17 +57,30 @@ its egress ports.
 - A credit-based shaper on each of the 288 stream queues, one accumulator
   each updated every cycle, charged by the bytes that the transmitter
   reports plus 20 per frame, stalled while its frame is held or the link is
-  down, with loCredit and hiCredit, configured through registers. Its rate
-  falls short when best-effort traffic shares the channel (known issues).
+  down, with loCredit and hiCredit, configured through registers. A shaped
+  queue is eligible once its credit covers the charge still due for its
+  frames already taken, and while it waits for that charge lower classes
+  of its channel are held back, so a stream keeps its idle slope beside
+  best-effort traffic.
 - Transmit with fresh FCS, padding, the deficit idle count with lane 0 and
   lane 4 starts, and underrun and link-down endings.
-- AXI4-Lite registers and 32-bit counters, MAC merge registers, stream
-  recovery counters, shaper registers, six interrupt causes, host stream
-  port in both directions.
+- AXI4-Lite registers with staged table entries and commits (stream table,
+  FDB, shaper parameters) whose effect on frames in flight is specified,
+  32-bit frame and error counters that wrap, 64-bit byte counters read
+  through a latch, drop counters per cause and admission refusals per
+  kind, MAC merge and stream recovery counters, a flush command per port,
+  and one interrupt with six causes whose delays are specified. Every
+  counter counts every event, also several in one cycle and in the cycle
+  of a read.
+- A C register header, `sw/ol_switch_regs.h`, generated with
+  `sw/gen_regs.py` from the register description `sw/registers.tsv`, which
+  also generates the testbench's register table `dv/tb/ol_tb_regs.svh`.
+  `make regs` regenerates both, and `make lint` fails when they differ from
+  the description and compiles the header as C99 and C++11.
+- Host stream port in both directions.
 
-Not built yet: 64-bit counters, the full register set with shadowed FDB
-and configuration updates, and the C register header. See the known issues
-below.
+Not built yet: formal proofs, layout and equivalence checking (see the
+known issues below).
 
 ## Layout
 
@@ -79,6 +92,7 @@ below.
 | `dv/` | testbench, checkers, unit benches, scripts, cases and mutants |
 | `doc/` | interface specification, design description, test plan, design review |
 | `syn/` | timing constraints and layout settings |
+| `sw/` | register description, its generator and the generated C header |
 | `tools/` | tool-specific commands and notes (see `tools/README.rst`) |
 
 ## Building and testing
@@ -92,7 +106,9 @@ runs Verilator and slang, `make elab` checks that synthesis finds no latch,
 loop, undriven or multiply driven net, and `make synth` synthesizes the
 whole design at the slow corner. `make mutants` applies each planted fault
 of `dv/mutants/table.tsv` to a copy of the RTL and runs its test, and `make
-model` runs the two protocol models (outside CI). `.ci/run` installs what
+model` runs the two protocol models (outside CI). `make regs` regenerates the
+C register header and the testbench's register table from
+`sw/registers.tsv`. `.ci/run` installs what
 the flow needs and runs lint, elab, mutants, test and test-vl. The tools
 behind each target are listed in `tools/README.rst`.
 
@@ -111,17 +127,18 @@ Coverage leaves out the testbench and the macro models in `rtl/sim`, and
 
 | figure | result | target | make target |
 |---|---|---|---|
-| regression in the simulator | 74 passed, 0 failed, 2 known failing (15 unit bench runs, 61 top-level runs) | every test passes | `make test` |
+| regression in the simulator | 97 passed, 0 failed, 2 known failing (14 unit bench runs, 85 top-level runs) | every test passes | `make test` |
 | cut-through latency, every equal-rate port pair at every wheel phase (`ct_latency`) | 1 Gb/s 50, 2.5 Gb/s 64, 5 Gb/s 57, 10 Gb/s 54 cycles worst | at most 64 cycles | `make test` |
 | cut-through latency on an R-TAG removal port (`ct_latency_rtag`) | 10 Gb/s 57, 5 Gb/s 64 cycles worst; 2.5 Gb/s at least 75 and 1 Gb/s up to about 118 (the test stops at its error limit) | at most 64 cycles | `make test` |
 | express start behind saturated preemptable queues (`mm_express_bound`), worst against the model's bound | add_frag_size 0: 47 of 61, 1: 55 of 88, 2: 92 of 116, 3: 75 of 143 cycles | bound plus 8 cycles | `make test` |
-| shaped stream rate over 10,000 frames, unit bench of the shapers (`tb_ol_qm_shaper`, 64 to 1,522 bytes, 45 to 80% load) | within 0.004% of the idle slope, bursts within hiCredit | within 0.5% | `make test` |
-| shaped stream rate over 10,000 frames of 64 bytes with best-effort traffic at the top level (`cbs_rate`) | 0.21 bytes a cycle against a slope of 1.76 | within 0.5% | `make test` |
-| stream frames lost with eight line ports receiving back-to-back 65-byte frames at 10 Gb/s and the host port saturated (`loss_b2b65`) | 0 of 2,959; every best-effort loss counted in `ADM_DROP` | none lost | `make test` |
+| shaped stream rate, unit bench of the shapers (`tb_ol_qm_shaper`, 10,000 frames each of 64, 65, 71, 72, 512 and 1,522 bytes, and one 64-byte stream at 75% of the line against best effort) | within 0.009% of the idle slope for the six sizes and 0.06% for the 75% stream, bursts within hiCredit | within 0.5% | `make test` |
+| shaped stream rate at the top level, 3/4 of 10 Gb/s with best-effort frames of 64 to 1,522 bytes on the same port (`cbs_rate`, `cbs_sizes`) | 64 bytes -0.030% (`cbs_rate`) and -0.024%, 65 bytes +0.077%, 71 bytes +0.061%, 72 bytes -0.084% over 10,000 frames each; 512 bytes -0.009% over 1,700 frames and 1,522 bytes +0.009% over 600 frames | within 0.5% over 10,000 frames | `make test` |
+| shaped stream bursts (`cbs_burst`, `cbs_rate`) | longest back-to-back runs 2, 6, 3 and 11 frames against bounds of 2, 6, 3 and 11 from hiCredit; 1,165 bytes above the slope against 1,477 allowed | within hiCredit | `make test` |
+| stream frames lost with eight line ports receiving back-to-back 65-byte frames at 10 Gb/s and the host port saturated (`loss_b2b65`) | 0 of 2,959; 2,254 best-effort copies lost, each counted in `ADM_DROP` | none lost | `make test` |
 | back-to-back 64-byte frames, egress rate against ingress line rate (`b2b64`) | 99.99% | 100% | `make test` |
-| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit | `ol_rx` -296.7 ps, `ol_buf` -242.0 ps, `ol_tx` -64.6 ps, `ol_qm` -58.4 ps, `ol_frer` +11.4 ps, `ol_csr` +194.5 ps, `ol_cls` +212.1 ps; +80.3 ps by the layout estimate; 1,240,442 cells | 0 ps or more | `make synth` |
-| planted faults (mutants) killed by their test | 29 of 30, the other one waived as equivalent; row 30 survived `random` after the queue changes and is run against `overload`, which kills it | 30 of 30, at most two waived | `make mutants` |
-| Verilator regression | CI subset (16 top-level runs, 2 unit benches) 19 of 19 pass at this revision; every test last ran at a revision of this release before the R-TAG editor and shapers (50 of 53 top-level runs, the 3 failing ones being the simulator's known failures then) | every test passes | `make test-vl`, `make test-vl-all` |
+| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit | `ol_frer` -237.2 ps, `ol_cls` -216.9 ps, `ol_qm` -171.5 ps, `ol_rx` -145.1 ps, `ol_tx` -120.6 ps, `ol_buf` -103.0 ps, `ol_csr` +24.0 ps; +8.7 ps by the layout estimate; 1,361,669 cells | 0 ps or more | `make synth` |
+| planted faults (mutants) killed by their test | 29 of 30, the other one waived as equivalent | 30 of 30, at most two waived | `make mutants` |
+| Verilator regression | CI subset (16 top-level runs and 3 unit bench runs) 19 of 19 pass at this revision; every test at the previous release: 72 passed, 0 failed, `ct_latency_rtag.55` and `cbs_rate` failing as in the simulator then, the three shaper bench runs stopped unfinished, no run differing from the simulator | every test passes | `make test-vl`, `make test-vl-all` |
 | line coverage of `rtl/` (Verilator line points) | 82.1%, measured before MAC merge, recovery and shaping were added | 90% | `make coverage` |
 | branch coverage of `rtl/` (Verilator branch points) | 88.1%, measured at the same revision | 90% | `make coverage` |
 
@@ -130,25 +147,23 @@ Coverage leaves out the testbench and the macro models in `rtl/sim`, and
 Each line is a failing test, a missed target, a weakness found by reasoning
 or a feature not built yet.
 
-- The clock is not met (third whole-design figures). `make synth` at the slow corner misses 533 MHz
-  by 296.7 ps in `ol_rx` (the registered receive word to the header
-  record's VID, depth 27), 242.0 ps in `ol_buf` (a context's close
-  candidate to the free cell count), 64.6 ps in `ol_tx` (the emitter's
-  source select to its output word) and 58.4 ps in `ol_qm` (the shaper
-  command register to a shaper's delta). These use ideal clocks and the
-  timing of the whole before repair; no layout has been run. Units
-  synthesized alone meet it with little margin (`ol_rx` +33.8 ps, `ol_frer`
-  +65.6 ps, `ol_tx` +49 ps before its last emitter change), except `ol_qm`
-  alone at -220.9 ps, from `m_desc_ready` into the least-recently-served
-  order. The first two attempts missed by 109.7 ps and 212.2 ps.
-- Shaping rate (`cbs_rate`, first attempt): a shaped queue may give its next
-  frame only after the previous one is fully charged, but a channel asks for
-  its next frame while the current one is still leaving, so a waiting
-  best-effort frame is taken every time and the stream alternates with
-  best-effort frames, far below its slope. Without other traffic the frames
-  of one 64-byte stream start at least 54 cycles apart, so one such stream
-  cannot exceed about 1.56 bytes a cycle (66% of 10 Gb/s). The unit bench,
-  whose transmitter model asks only when idle, meets 0.5%.
+- The clock is not met (fourth whole-design figures, `make synth` on this
+  revision). At the slow corner with ideal clocks the worst slack per unit
+  is `ol_frer` -237.2 ps (a context register to a context's write pointer),
+  `ol_cls` -216.9 ps (from the same `ol_frer` register), `ol_qm` -171.5 ps
+  (a shaper's idle flag to its credit), `ol_rx` -145.1 ps (the receive end
+  check to its event register), `ol_tx` -120.6 ps (a read engine to the
+  transmit staging word) and `ol_buf` -103.0 ps (a read engine's late take
+  to its cell register); `ol_csr` meets it with +24.0 ps, and the layout
+  estimate gives +8.7 ps. The paths fixed since the third run (`ol_rx`
+  header record, `ol_buf` free count, emitter) no longer limit, but units
+  that were not changed moved by up to 250 ps between runs, so single
+  figures carry that much noise. The three earlier attempts missed by
+  109.7, 212.2 and 296.7 ps.
+- The best-effort limit admits too many copies (`adm_be_limit`): a port's
+  cells in use count a copy's cells from the write slot that takes them,
+  which comes after admission, so copies admitted back to back pass
+  `PORT_BE_LIMIT` (22 admitted against a limit of 20 one-cell copies).
 - Cut-through latency on an R-TAG removal port misses 64 cycles at 2.5 and
   1 Gb/s (`ct_latency_rtag.55`): such a copy needs each word one word time
   later and gets no early start promise. This is the second attempt at the
@@ -157,21 +172,24 @@ or a feature not built yet.
   1 Gb/s and 68 at 2.5 Gb/s in rare combinations of transmit strobe phase
   and slot timing that `ct_latency` does not produce. Queue management's 7
   cycles from admission answer to descriptor leave this gap.
-- The Verilator regression at this revision is the CI subset only;
-  `make test-vl-all` last ran at a revision before the R-TAG editor,
-  shapers and early start, where it matched the simulator. The shaper unit
-  bench fails in Verilator only: queues 1 to 5 keep zero parameters after
-  their setup writes in its rate phase, cause not found.
-- Registers: 32-bit counters that wrap, no 64-bit counters, no shadowed
-  FDB or shaper staging beyond the one-cycle commits, no C register
-  header. A recovery counter copy can miss an event that `ol_frer` has
-  decided but still holds in its event queue.
+- An egress port that removes R-TAGs from back-to-back 69-byte frames needs
+  about 0.5% more read slots than the wheel gives it, so such a port falls
+  behind its line rate (design review row 21).
+- The whole Verilator regression last ran at the previous release, where
+  it matched the simulator (72 passed, the known failures alike); at this
+  revision Verilator runs the CI subset (`make test-vl`).
+- Counters: the high half of a byte counter is exercised only at zero,
+  because simulations send far less than 4 GiB; `RX_DROP_FULL`,
+  `RX_DROP_BACKLOG` and `ADM_DROP_CELL` are checked only to stay zero. A
+  recovery counter copy does not include an event that `ol_frer` has
+  decided but still holds in its event queue; the next copy does.
 - FRER: a duplicate held for a passed copy still arriving is dropped if the
   next frame of its own context arrives first, and a third overlapping copy
   of one sequence number is discarded; each loses a frame only if the first
   copy then ends bad. Recovery needs a history length larger than the path
-  skew (doc/model.rst). No top-level test aims a frame at the cycle of a
-  sweep reset of its stream.
+  skew (doc/model.rst). `frer_timer_frame` decides frames throughout the
+  reset window, but the ports do not show whether a decision fell in the
+  very cycle of the sweep reset.
 - The interface specification leaves these mode changes without a stated
   outcome, and no test covers them: when channel selection sees MAC merge
   active after the link comes up, whether hold set before MAC merge becomes
@@ -180,10 +198,6 @@ or a feature not built yet.
   `add_frag_size` changed during a preemptable frame, `MM_CTRL.rx_en` set
   during an mPacket, and MAC merge disabled while a verify or respond is on
   the line.
-- No top-level test makes two queues of one channel and class compete twice
-  in a row, so a planted fault in the least-recently-served order passes
-  the top-level tests (the queue checker asserts the order, and a bench
-  outside the project compared the rewritten order with the old one).
 - `b2b64` measures 99.99% of line rate where an earlier revision measured
   100.00%; the cause is not known.
 - A cut-through copy taken from its queue one or two cycles before its
