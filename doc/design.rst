@@ -1044,18 +1044,19 @@ fragment ends at a word boundary, so with an ``add_frag_size`` of 0 the
 shortest frame that can be split has 124 data bytes, 128 with the FCS.
 
 The bytes to follow are known in two ways, and either is enough. The
-fragment unit keeps the stored length from the descriptor of each frame
-whose first word the R-TAG editor takes (four entries, zero for a
-cut-through copy), and pops it with the frame's last word. The length is
-taken six bytes short for a removal, because the frame may carry no R-TAG,
-and without the six bytes that an insertion adds to a frame without one.
-The feed also counts the bytes behind its output word, exactly once the
-frame's end is in the feed. With the stored length a long frame can be
-split at its first legal point while only its first cells have been read,
-and the feed's count covers the end of an edited frame. A frame that gets
-an R-TAG inserted, or that lacks the R-TAG to be removed, can therefore
-pass a legal point with 60 to 65 bytes left while its end is not yet in
-the feed.
+fragment unit keeps the length of each frame as sent (four entries, zero
+for a cut-through copy) and pops it with the frame's last word. It takes
+the stored length from the descriptor with the frame's first word and
+watches the words that the R-TAG editor takes, so the length is pushed as
+soon as the editor has decided: with the first word for a frame that is
+not edited, and otherwise with the second word of an untagged frame or the
+third of a VLAN-tagged one, where the R-TAG's place is looked at. Six
+bytes are added for an insertion into a frame without an R-TAG and taken
+off for a removal from a frame with one, and the result is padded to 60
+bytes as the feed pads the frame. The feed also counts the bytes behind
+its output word, exactly once the frame's end is in the feed. With the
+stored length a long frame can be split at its first legal point while
+only its first cells have been read, whatever its editing.
 
 The emitter ends the fragment after a word whose flag is set when an
 express frame is ready or hold is set (``preempt_reg``), sends the mCRC,

@@ -212,8 +212,7 @@ module ol_tx #(
       .m_entry    (p_entry)
   );
 
-  // stored length of each preemptable frame, with its first word
-  wire p_first_taken = rd_take[1] && s_rd[`OL_DW_W+`OL_DW_START];
+  // stored length of each preemptable frame, edited as its editor decides
   wire [`OL_LEN_W-1:0] p_first_len = p_desc[`OL_DESC_CT] ? {`OL_LEN_W{1'b0}} : p_desc[`OL_DESC_LEN];
 
   ol_tx_frag u_frag (
@@ -227,9 +226,11 @@ module ol_tx #(
       .head_pop    (p_pop),
       .split       (p_split),
       .known       (p_known),
-      .first_taken (p_first_taken),
-      .first_len   (p_first_len),
-      .first_remove(p_desc[`OL_DESC_RTAG_OP] == `OL_RTAG_REMOVE),
+      .read_taken  (rd_take[1]),
+      .read_word   (s_rd[`OL_DW_W+:`OL_DW_W]),
+      .read_op     (p_desc[`OL_DESC_RTAG_OP]),
+      .read_vlan   (p_desc[`OL_DESC_TAGGED]),
+      .read_len    (p_first_len),
       .add_frag    (cfg_mm_reg[`OL_MMCFG_ADD_FRAG]),
       .legal       (p_legal),
       .mcrc        (p_mcrc)

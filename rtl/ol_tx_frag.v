@@ -11,9 +11,11 @@ module ol_tx_frag (
     input                       head_pop,
     input                       split,
     input  [     `OL_LEN_W-1:0] known,
-    input                       first_taken,
-    input  [     `OL_LEN_W-1:0] first_len,
-    input                       first_remove,
+    input                       read_taken,
+    input  [      `OL_DW_W-1:0] read_word,
+    input  [               1:0] read_op,
+    input                       read_vlan,
+    input  [     `OL_LEN_W-1:0] read_len,
     input  [`OL_ADD_FRAG_W-1:0] add_frag,
     output                      legal,
     output [              31:0] mcrc
@@ -23,7 +25,12 @@ module ol_tx_frag (
   // data bytes that must follow a split, the fcs making up the 64
   localparam [`OL_LEN_W-1:0] REST_BYTES = 60;
   localparam [`OL_LEN_W-1:0] FCS_BYTES = 4;
+  localparam [`OL_LEN_W-1:0] PAD_BYTES = `OL_MIN_FRAME - 4;
   localparam [`OL_LEN_W-1:0] RTAG_BYTES = `OL_RTAG_BYTES;
+  localparam [`OL_LEN_W-1:0] GROW_MIN = PAD_BYTES - RTAG_BYTES;
+  localparam [`OL_LEN_W-1:0] SHRINK_MIN = PAD_BYTES + RTAG_BYTES;
+  localparam [15:0] RTAG_TYPE = `OL_ETYPE_RTAG;
+  localparam [15:0] RTAG_LANES = {RTAG_TYPE[7:0], RTAG_TYPE[15:8]};
   localparam LENS_DEPTH = 4;
 
   reg  [         31:0] base_reg;
@@ -36,11 +43,61 @@ module ol_tx_frag (
   wire [          2:0] frag_units = {1'b0, add_frag} + 3'd1;
   wire [`OL_LEN_W-1:0] min_frag = {{(`OL_LEN_W - 9) {1'b0}}, frag_units, 6'd0} - FCS_BYTES;
 
-  // Stored length of each frame, oldest first, from its first word taken to its last word
-  // popped. A removal may find no r-tag and an insertion may find one, so the length is
-  // counted without the r-tag of a removal and without the one an insertion adds.
-  wire [`OL_LEN_W-1:0] first_least = !first_remove ? first_len :
-      (first_len > RTAG_BYTES) ? first_len - RTAG_BYTES : {`OL_LEN_W{1'b0}};
+  // Length of each frame as sent, pushed once the R-TAG editor has decided, which it does at
+  // the second word of an untagged frame and the third of a VLAN-tagged one. A frame that ends
+  // by then is padded to 60 bytes whichever way the editor goes, so the R-TAG is looked for
+  // without regard to where the frame ends.
+  reg                  open_reg;
+  reg                  second_reg;
+  reg                  vlan_reg;
+  reg                  insert_reg;
+  reg  [`OL_LEN_W-1:0] len_kept_reg;
+  reg  [`OL_LEN_W-1:0] len_edited_reg;
+
+  wire                 read_start = read_word[`OL_DW_START];
+  wire                 read_end = read_word[`OL_DW_END];
+  wire                 read_insert = read_op == `OL_RTAG_INSERT;
+  wire                 read_remove = read_op == `OL_RTAG_REMOVE;
+  wire                 read_known = read_len != {`OL_LEN_W{1'b0}};
+
+  // padded lengths, left at zero for a cut-through copy
+  wire [`OL_LEN_W-1:0] len_kept = (read_known && read_len < PAD_BYTES) ? PAD_BYTES : read_len;
+  wire [`OL_LEN_W-1:0] len_grown = (read_len < GROW_MIN) ? PAD_BYTES : read_len + RTAG_BYTES;
+  wire [`OL_LEN_W-1:0] len_shrunk = (read_len < SHRINK_MIN) ? PAD_BYTES : read_len - RTAG_BYTES;
+
+  // r-tag at its place, lanes 4-5 of the second word or lanes 0-1 of the third
+  wire rtag_found = vlan_reg ? (read_word[15:0] == RTAG_LANES) : (read_word[47:32] == RTAG_LANES);
+
+  wire start_push = read_taken && read_start &&
+      (!read_known || read_end || !(read_insert || read_remove));
+  wire decide = read_taken && !read_start && open_reg && (read_end || !vlan_reg || !second_reg);
+  wire lens_push = start_push || decide;
+  wire [`OL_LEN_W-1:0] lens_value = start_push ? len_kept :
+      (insert_reg ^ rtag_found) ? len_edited_reg : len_kept_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_reg   <= 1'b0;
+      second_reg <= 1'b0;
+      vlan_reg   <= 1'b0;
+      insert_reg <= 1'b0;
+    end else if (read_taken) begin
+      open_reg   <= read_start ? !start_push : (open_reg && !decide);
+      second_reg <= read_start;
+      if (read_start) begin
+        vlan_reg   <= read_vlan;
+        insert_reg <= read_insert;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_taken && read_start) begin
+      len_kept_reg   <= len_kept;
+      len_edited_reg <= read_insert ? len_grown : len_shrunk;
+    end
+  end
+
   wire lens_valid;
   wire [`OL_LEN_W-1:0] lens_head;
 
@@ -50,9 +107,9 @@ module ol_tx_frag (
   ) u_lens (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(first_taken),
+      .s_valid(lens_push),
       .s_ready(),
-      .s_data (first_least),
+      .s_data (lens_value),
       .m_valid(lens_valid),
       .m_ready(head_pop && head_last),
       .m_data (lens_head),

@@ -32,7 +32,7 @@ bind ol_tx ol_tx_chk u_ol_tx_chk (
     .ends_push     (u_pfeed.stage_move && u_pfeed.stage_last_reg),
     .ends_room     (u_pfeed.u_ends.s_ready),
     .p_valid       (p_present),
-    .lens_push     (u_frag.first_taken),
+    .lens_push     (u_frag.lens_push),
     .lens_room     (u_frag.u_lens.s_ready),
     .lens_valid    (u_frag.lens_valid),
     .lens_head     (u_frag.lens_head),

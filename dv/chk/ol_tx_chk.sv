@@ -134,12 +134,9 @@ module ol_tx_chk (
   a_ends_room :
   assert property (@(posedge clk) disable iff (rst) ends_push |-> ends_room);
 
-  // stored lengths: one per preemptable frame, never more than the frame as sent
+  // stored lengths: one per preemptable frame, exactly the frame as sent or zero
   a_lens_room :
   assert property (@(posedge clk) disable iff (rst) lens_push |-> lens_room);
-
-  a_lens_present :
-  assert property (@(posedge clk) disable iff (rst) p_valid |-> lens_valid);
 
   // gap and deficit idle count, from the words taken by the pcs
   reg     in_frame_reg;
@@ -263,9 +260,14 @@ module ol_tx_chk (
   assert property (@(posedge clk) disable iff (rst)
       p_pop && p_last && split_at_reg >= 0 |-> frame_bytes_now + 4 - split_at_reg >= 64);
 
-  a_lens_bound :
+  // the editor has decided by the frame's third word out
+  a_lens_present :
   assert property (@(posedge clk) disable iff (rst)
-      p_pop && p_last |-> lens_valid && lens_head <= frame_bytes_now);
+      p_valid && (p_last || (!p_first && frame_bytes_reg >= 16)) |-> lens_valid);
+
+  a_lens_exact :
+  assert property (@(posedge clk) disable iff (rst)
+      p_pop && p_last |-> lens_valid && (lens_head == 0 || lens_head == frame_bytes_now));
 
   a_split_only_active :
   assert property (@(posedge clk) disable iff (rst) p_split |-> mm_active);

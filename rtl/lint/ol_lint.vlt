@@ -41,6 +41,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_feed.v" -match "*'ends_level'*"
 // checker asserts never overflows, so neither its room nor its level is read
 lint_off -rule PINCONNECTEMPTY -file "*rtl/ol_tx_frag.v" -match "*'s_ready'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/ol_tx_frag.v" -match "*'level'*"
+// the fragment unit reads only the start and end flags and the lanes where an r-tag can start
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_frag.v" -match "*'read_word'*"
 // the minimum fragment is read by the fragment unit, not by verify
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx_verify.v" -match "*'cfg_mm'*"
 // offset, first and cut-through fields of the word copy are used by the feeds and start logic only
