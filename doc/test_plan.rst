@@ -409,8 +409,10 @@ Top-level tests
 
 Unit benches: ``tb_ol_tx`` (legal points, the 64 bytes left after a split
 with an express frame offered at every point of 123- to 188-byte frames, the
-first legal point of a stored frame whose second cell comes late, fragment
-counts under hold, verify and respond, failed verify, abort on disable and
+first legal point of a stored frame whose second cell comes late, and of
+frames of every R-TAG edit with 122 to 130 data bytes as sent (186 to 194
+with ``add_frag_size`` 1) whose last words are read late, fragment counts
+under hold, verify and respond, failed verify, abort on disable and
 link down, against its own decoder; R-TAG insertion, renumbering and removal
 on tagged and untagged frames from 14 bytes up against its own editing model,
 removal from 64-byte frames with padding, preemption and hold of edited

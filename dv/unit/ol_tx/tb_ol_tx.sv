@@ -818,6 +818,43 @@ module tb_ol_tx;
     end
     check_counts("late cell");
 
+    // edited frames of the shortest splittable lengths as sent, their last words read late: every
+    // edit splits at the first legal point from its stored length, and a frame one byte shorter
+    // is never split
+    for (int minimum = 0; minimum < 2; minimum++) begin
+      automatic int first_point = 64 * (1 + minimum);
+      automatic int shortest = first_point + 60;
+      mm_add_frag = minimum[1:0];
+      for (int n = shortest - 2; n <= shortest + 6; n++) begin
+        for (int op = 0; op < 3; op++) begin
+          for (int kind = 0; kind < 4; kind++) begin
+            automatic bit vlan = kind[0];
+            automatic bit rtag = kind[1];
+            automatic int grow = (op == `OL_RTAG_INSERT && !rtag) ? 6 :
+                (op == `OL_RTAG_REMOVE && rtag) ? -6 : 0;
+            automatic frame_t frame = tag_frame(n - grow, vlan, rtag, 2'(op));
+            if (edited(frame).size() != n) fail($sformatf("edge frame edited to %0d bytes", edited(frame).size()));
+            for (int k = 0; k < (frame.data.size() + 7) / 8; k++) begin
+              frame.word_at.push_back(k <= first_point / 8 ? 0 : (k - 3) * strobe_period / strobe_step);
+            end
+            offer_frame(1, frame);
+            express(64, 0, 0, 10);
+            wait_drained("edited edge");
+            if (n >= shortest && (split_offsets.size() == 0 || split_offsets[0] != first_point)) begin
+              fail($sformatf("%0d bytes as sent, op %0d, vlan %0d, r-tag %0d: first fragment of %0d bytes, expected %0d",
+                             n, op, vlan, rtag, split_offsets.size() == 0 ? 0 : split_offsets[0], first_point));
+            end
+            if (n < shortest && split_offsets.size() != 0) begin
+              fail($sformatf("%0d bytes as sent, op %0d, vlan %0d, r-tag %0d: split after %0d bytes",
+                             n, op, vlan, rtag, split_offsets[0]));
+            end
+          end
+        end
+      end
+    end
+    mm_add_frag = 2'd0;
+    check_counts("edited edge");
+
     // hold splits one frame five times, so the fragment count wraps
     frags_before = frag_seen;
     preemptable(1500);
