@@ -13,7 +13,8 @@ only when sby exits 0 and reports PASS, so a failed, undecided or timed-out
 proof, or one that does not build, fails the target.
 
 Two cover checks guard against assumptions that would leave nothing to
-prove. ``ol_tx_frag_cover`` reaches a split within 24 cycles, and
+prove. ``ol_tx_frag_cover`` reaches a split within 24 cycles, also one
+that only the edited length of a frame allows, and
 ``ol_qm_shaper_cover`` reaches credit equal to a negative loCredit and to a
 positive hiCredit within 8 cycles. An unreached cover fails the target too.
 
@@ -47,7 +48,7 @@ given. The others use ABC's property-directed reachability (``abc pdr``).
        A queue that has waited on its channel through 4 grants of that
        channel to other queues is granted next.
      - PDR
-     - 1 s
+     - under 1 s
    * - ``ol_qm_shaper_sq0_7`` to ``ol_qm_shaper_sq24_31``
      - ``ol_qm_shaper`` at full size, 32 stream queues, in four runs of 8
        queues each
@@ -55,21 +56,23 @@ given. The others use ABC's property-directed reachability (``abc pdr``).
        hiCredit that its last update used. A disabled shaper's credit is
        zero.
      - k-induction, depth 3, Bitwuzla
-     - 10 s each
+     - 12 to 13 s each
    * - ``ol_tx_frag_prove``
      - ``ol_tx_frag`` and ``ol_tx_emit`` at full size
      - A preemptable frame is split only after a fragment of at least
        ``64 * (1 + add_frag_size) - 4`` frame bytes and with at least 60
        frame bytes left, which with the FCS make the 64 that must remain,
        whether the rest is known from the feed or from the stored length.
+       The stored length of each frame is exactly its length as sent after
+       R-TAG editing and padding, or zero for a cut-through copy.
      - k-induction, depth 4, Yices
-     - 5 s
+     - 2 s
 
 The run times are the processor times that sby reports for each proof
-under ``make formal``. The two cover checks take 9 s and 4 s. The whole
-target used 64 s of processor time. With two jobs it took 5 minutes 36
-seconds of wall-clock time on a machine with a load average of about 90 on
-8 cores, so most of that time was spent waiting for a processor. The cell and queue counts of ``ol_qm_shaper`` and
+under ``make formal``. The two cover checks take 4 s and 5 s. The whole
+target used 61 s of processor time, and with two jobs it took 31 s of
+wall-clock time on a machine with a load average of about 16 on 8 cores.
+The cell and queue counts of ``ol_qm_shaper`` and
 ``ol_tx_emit`` are fixed by the shared definitions and read through no
 parameter, so those units are proved at full size. The shaper's per-queue
 logic is one generate loop, and each of its four runs elaborates all 32
@@ -94,14 +97,18 @@ property itself.
      - the credit itself, and the stored parameters, which must equal those
        committed through the command port
    * - ``ol_tx_frag``
-     - ``frag_start_reg`` and the stored-length FIFO ``u_lens`` of
-       ``ol_tx_frag``, and ``p_drain_reg``, ``p_held_reg``,
-       ``src_preempt_reg``, ``src_express_reg`` and ``phase_reg`` of
-       ``ol_tx_emit``
+     - ``frag_start_reg``, the stored-length FIFO ``u_lens``, its push
+       ``lens_push`` and the R-TAG decision registers (``open_reg``,
+       ``second_reg``, ``vlan_reg``, ``insert_reg``, ``len_kept_reg``,
+       ``len_edited_reg``) of ``ol_tx_frag``, and ``p_drain_reg``,
+       ``p_held_reg``, ``src_preempt_reg``, ``src_express_reg`` and
+       ``phase_reg`` of ``ol_tx_emit``
      - The fragment bytes counted from the words sent equal the unit's own
        count unless the frame is being drained. No preemptable word is sent
-       while its frame is drained or held. The FIFO holds one length, no
-       more than the frame's, once the first has been taken.
+       while its frame is drained or held. The FIFO holds the frame's
+       length, exactly as sent, from its push on. Until the push the
+       decision registers hold the frame's padded lengths, unedited and
+       edited, and the word of the frame that comes next.
    * - ``ol_buf_free``
      - ``map_reg``, the ready queue and its pointers, ``in_flight``
      - the places of the tracked cell, and the ready queue's count, which
@@ -136,16 +143,23 @@ else is assumed. Every harness holds reset in its first cycle.
      - a commit never sets a negative hiCredit or a positive loCredit
      - the shaper registers in the interface specification
    * - ``ol_tx_frag``
-     - A frame holds 60 to 1,524 data bytes, its FCS excluded. The feed
-       never counts more bytes after its head word than the frame still has.
-       A frame's stored length, less six when its R-TAG is to be removed, is
-       no more than its length, and is taken before its first word reaches
-       the head. A channel's head word stays until it is taken.
-       ``add_frag_size`` does not change during the run.
-     - The minimum frame, the longest tagged frame with an inserted R-TAG,
-       the feeds' FIFO behaviour, and the descriptor's length of a stored
-       frame before editing. A change of ``add_frag_size`` in the middle of
-       a frame is not covered.
+     - A frame holds 1 to 1,518 data bytes as received, its FCS excluded,
+       and one that carries an R-TAG holds its EtherType. The two bytes at
+       the R-TAG's place are ``0xF1C1`` exactly when the frame carries one.
+       The frame's words are read one at a time from its start to its end
+       while the stored-length FIFO has room, and one frame is read at a
+       time. Its first word reaches the head only after its first word was
+       read, and its last only after its last was read. The feed never
+       counts more bytes after its head word than the frame still has. A
+       channel's head word stays until it is taken. ``add_frag_size`` does
+       not change during the run.
+     - The longest tagged frame before an inserted R-TAG, the R-TAG rule
+       of the interface specification, the descriptor's length of a stored
+       frame before editing, the read channel, which the charge report's
+       queue FIFO holds back before the stored-length FIFO fills, the path
+       through the editor and the feed, and the feeds' FIFO behaviour. A
+       change of ``add_frag_size`` in the middle of a frame is not covered,
+       nor a frame read while the one before it is still at the head.
    * - ``ol_buf_free``
      - No more cells are taken than are offered. Only cells in use are
        returned, and the two returns of one cycle are different cells.
@@ -203,7 +217,8 @@ Assertions in simulation
        ``ol_qm_shaper_chk``
    * - ``ol_tx_frag``
      - ``a_split_min_fragment``, ``a_split_not_last``, ``a_split_rest`` in
-       ``ol_tx_chk``, and ``a_lens_bound`` for the stored-length assumption
+       ``ol_tx_chk``, and ``a_lens_exact``, ``a_lens_present`` and
+       ``a_lens_room`` for the stored length
    * - ``ol_buf_free``
      - ``a_take_not_used0``, ``a_take_not_used1``, ``a_map_not_used``,
        ``a_free_count_exact`` in ``ol_buf_chk``
