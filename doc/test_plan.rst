@@ -203,6 +203,19 @@ Top-level tests
        ports at 112% of the line, and 64-byte express frames every 50 to
        300 cycles, for ``add_frag_size`` 0 to 3; final fragments of 64 to
        71 bytes occur
+   * - ``mm_frag_edited``
+     - one stored frame at a time to a 10 Gb/s port with MAC merge active,
+       ``MM_PRE_MASK`` 0xFF and ``ct_en`` clear everywhere: plain frames
+       through the FDB, a stream with ``gen`` (R-TAG inserted), and two
+       streams to a removal port, one without an R-TAG and one with it (six
+       bytes removed); 120 to 140 bytes as sent, and for ``add_frag_size`` 1
+       also 185 to 205, three times each after a random pause, then random
+       lengths; hold is written as the start word is taken and cleared once
+       the first mPacket ends. The first fragment ends at the first legal
+       point of the frame as sent, or the frame leaves whole when it has
+       none, and the reassembled frame carries the configured edit. A frame
+       whose hold took effect less than 24 bytes before that point is
+       reported and not checked
    * - ``commit_order_all``
      - a 69-byte express frame after every fragment of a saturated
        preemptable stream on all eight line ports at once, at three sets of
