@@ -199,15 +199,6 @@ or a feature not built yet.
   of its cells in use, because the transmitter's preemptable feed holds up
   to ten words that the buffer cannot see, so `PORT_BE_LIMIT` can admit one
   copy more when preemptable copies are read ahead. Found by reasoning.
-- An edited frame (an R-TAG inserted, or a removal port whose frame has no
-  R-TAG) can pass a legal split point while its end is not yet in the
-  transmit feed, because its stored length is taken six bytes short, so its
-  fragment ends at a later legal point than the interface specification's
-  first one, or the frame leaves whole. `mm_frag_edited.211` and
-  `mm_frag_edited.212` fail on it: with hold set early, such frames of 128
-  to 133 bytes as sent leave whole at `add_frag_size` 0, and a 197-byte
-  frame to a removal port at 1, in some runs of each length but not all,
-  as the egress start's timing varies.
 - A queue held back from the express channel while an earlier frame of it
   is outstanding on the preemptable channel lets lower express classes go
   first. Nothing holds back the other direction (a class that becomes
