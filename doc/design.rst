@@ -107,7 +107,7 @@ Records between units
    * - request
      - ``ol_frer``, ``ol_qm``
      - valid/ready
-     - in header order per context
+     - in header order per port
    * - head
      - ``ol_buf``, ``ol_qm``
      - strobe
@@ -1397,17 +1397,23 @@ When the passed copy's end operation is decided:
 
 A held frame's own bad end drops it at once (counted as discarded) and
 clears the link. A held frame's good end changes nothing, so its request can
-still be forwarded later. When the next frame of the held frame's context
-is decided before the verdict, the held frame is dropped and counted as
-discarded, and its request is sent ahead of that frame's. Requests
-therefore stay in order per context, and a context holds at most one frame.
+still be forwarded later. When the next frame of the held frame's port, in
+either context, is decided before the verdict, the held frame is dropped
+and counted as discarded, and its request is sent ahead of that frame's.
+Requests of one port therefore leave in header order, and a port holds at
+most one frame. The park registers are kept per context, and a frame
+operation finds the held frame of its port in the park flags of both
+contexts of the port. These are registers, so the decision path is not
+lengthened.
 ``ol_qm`` sees only a forwarding request that arrives later than usual, and
 ``ol_buf`` keeps the held frame's cells as it does for any frame that has no
 answer yet, so no other unit changes. A held frame gives up cut-through while
 it waits. Two limits remain, and both lose a frame only when the passed copy
-then ends bad: a held frame dropped because the next frame of its context
-came first, which needs the held frame's port to be faster than the passed
-copy's, and a third overlapping copy of one number, which is discarded.
+then ends bad. The first is a held frame dropped because the next frame of
+its port came first. This needs the held frame's port to be faster than the
+passed copy's, or the port's next frame to arrive in its other context (an
+express frame that preempts a held preemptable frame, for example). The
+second is a third overlapping copy of one number, which is discarded.
 
 The bad end of a passed frame with no held duplicate rolls back:
 

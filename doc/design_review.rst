@@ -359,5 +359,7 @@ proposal was withdrawn, and the order fault stays a known issue.
        discards a held frame when the next frame of its port is decided, the
        design only when the next frame of its own context is.
      - minor
-     - None yet.
-     - none (listed in the known issues)
+     - Fixed apart from the proposal. The next frame of the held frame's
+       port, in either context, drops it, and its request is sent first.
+     - ``tb_ol_frer`` (directed phase and both contexts of one port in its
+       random runs); order per port asserted in the ``ol_frer`` checker

@@ -561,6 +561,9 @@ What the model leaves out
 * More than two contexts or two frame records per context, a third copy of
   a frame, and output queues other than four entries deep with the same
   room rules as the design.
+* Two contexts of one port. Each context is a port of its own, so a held
+  frame is never dropped by a frame of another context. ``tb_ol_frer``
+  covers both contexts of one port.
 * Time. Cycles between words, header times and the 8,192-cycle tick are not
   modelled; results and end records may come in any cycle.
 
@@ -589,7 +592,9 @@ Decisions for the specification
    passed frame still open and is held instead of discarded.
 #. A held frame is sent ahead of the next frame of its context, dropped if
    its verdict is not in, so a context never holds two frames and requests
-   stay in order.
+   stay in order. The design applies this to the next frame of the held
+   frame's port in either context, which is the same rule here, because
+   each context of the model is a port of its own.
 #. Every operation writes its row back, so the one bypass register always
    holds the row written in the cycle before.
 #. A corrupted number taken in the take-any state keeps the window when

@@ -297,9 +297,29 @@ module ol_frer_decide (
   wire hold = numbered && vec_duplicate && cam_found;
   wire [1:0] frame_kind = hold ? KIND_HELD : frame_pass ? KIND_PASSED : KIND_NONE;
 
-  // a held frame of the frame's context goes first
-  // the operation's own held frame, read through its one-hot context
+  // held frames by port
+  // A frame operation takes the held frame of either context of its port, an
+  // end operation only that of its own context. Both come from registers, and
+  // a port never holds two frames.
+  integer member;
+  reg [CTXS-1:0] parked;
+  reg [CTXS-1:0] op_port_pick;
+  reg [CTXS-1:0] park_pick;
+
+  always @(*) begin
+    for (member = 0; member < CTXS; member = member + 1) begin
+      parked[member] = park_valid[member];
+    end
+    op_port_pick[HOST_CTX] = op_ctx_pick[HOST_CTX];
+    for (member = 0; member < HOST_CTX; member = member + 1) begin
+      op_port_pick[member] = op_ctx_pick[member] | op_ctx_pick[member^1];
+    end
+    park_pick = parked & (frame_op ? op_port_pick : op_ctx_pick);
+  end
+
+  // the held frame that the operation takes
   integer held;
+  reg [CTX_W-1:0] op_park_ctx;
   reg op_park_valid;
   reg op_park_decided;
   reg op_park_forward;
@@ -310,6 +330,7 @@ module ol_frer_decide (
   reg [FWD_W-1:0] op_park_request;
 
   always @(*) begin
+    op_park_ctx     = {CTX_W{1'b0}};
     op_park_valid   = 1'b0;
     op_park_decided = 1'b0;
     op_park_forward = 1'b0;
@@ -319,14 +340,15 @@ module ol_frer_decide (
     op_park_stream  = {STREAM_W{1'b0}};
     op_park_request = {FWD_W{1'b0}};
     for (held = 0; held < CTXS; held = held + 1) begin
-      op_park_valid   = op_park_valid | (op_ctx_pick[held] & park_valid[held]);
-      op_park_decided = op_park_decided | (op_ctx_pick[held] & park_decided[held]);
-      op_park_forward = op_park_forward | (op_ctx_pick[held] & park_forward[held]);
-      op_park_open    = op_park_open | (op_ctx_pick[held] & park_open[held]);
-      op_park_slot    = op_park_slot | ({2{op_ctx_pick[held]}} & park_slot[held]);
-      op_park_link    = op_park_link | ({INDEX_W{op_ctx_pick[held]}} & park_link[held]);
-      op_park_stream  = op_park_stream | ({STREAM_W{op_ctx_pick[held]}} & park_stream[held]);
-      op_park_request = op_park_request | ({FWD_W{op_ctx_pick[held]}} & park_request[held]);
+      op_park_ctx     = op_park_ctx | ({CTX_W{park_pick[held]}} & held[CTX_W-1:0]);
+      op_park_valid   = op_park_valid | park_pick[held];
+      op_park_decided = op_park_decided | (park_pick[held] & park_decided[held]);
+      op_park_forward = op_park_forward | (park_pick[held] & park_forward[held]);
+      op_park_open    = op_park_open | (park_pick[held] & park_open[held]);
+      op_park_slot    = op_park_slot | ({2{park_pick[held]}} & park_slot[held]);
+      op_park_link    = op_park_link | ({INDEX_W{park_pick[held]}} & park_link[held]);
+      op_park_stream  = op_park_stream | ({STREAM_W{park_pick[held]}} & park_stream[held]);
+      op_park_request = op_park_request | ({FWD_W{park_pick[held]}} & park_request[held]);
     end
   end
 
@@ -347,7 +369,7 @@ module ol_frer_decide (
     release_found = 1'b0;
     release_ctx   = {CTX_W{1'b0}};
     for (i = CTXS - 1; i >= 0; i = i - 1) begin
-      if (park_valid[i] && park_decided[i] && !(frame_op && op_ctx_pick[i])) begin
+      if (park_valid[i] && park_decided[i] && !(frame_op && op_port_pick[i])) begin
         release_found = 1'b1;
         release_ctx   = i[CTX_W-1:0];
       end
@@ -550,7 +572,7 @@ module ol_frer_decide (
   wire [1:0] dup_park_slot = end_dup_ctx[4] ? park_slot[HOST_CTX] :
       park_slot[{1'b0, end_dup_ctx[3:0]}];
   wire dup_park_open = end_dup_ctx[4] ? park_open[HOST_CTX] : park_open[{1'b0, end_dup_ctx[3:0]}];
-  wire [INDEX_W-1:0] held_index = index_of(op_ctx, op_park_slot);
+  wire [INDEX_W-1:0] held_index = index_of(op_park_ctx, op_park_slot);
   wire [INDEX_W-1:0] verdict_index = index_of(end_dup_ctx, dup_park_slot);
 
   always @(posedge clk) begin
@@ -631,7 +653,7 @@ module ol_frer_decide (
 
       // held frames
       if (forced || release_take) begin
-        park_valid[forced?op_ctx : release_ctx] <= 1'b0;
+        park_valid[forced?op_park_ctx : release_ctx] <= 1'b0;
       end
       if (verdict) begin
         park_decided[end_dup_ctx] <= 1'b1;

@@ -220,12 +220,9 @@ or a feature not built yet.
   port-level stimulus provokes, and the second needs the buffer to empty
   between a frame's start and its admission.
 - FRER: a duplicate held for a passed copy still arriving is dropped if the
-  next frame of its own receive context arrives first (the interface
-  specification says the next frame of its port, so a preemptable held
-  duplicate can leave after a later express frame of its port; found by
-  review, no test drives that), and a third overlapping copy
-  of one sequence number is discarded; each loses a good frame when the
-  first copy then ends bad (`frer_lost_forced`, `frer_lost_third` check
+  next frame of its port arrives first, and a third overlapping copy of
+  one sequence number is discarded; each loses a good frame when the first
+  copy then ends bad (`frer_lost_forced`, `frer_lost_third` check
   the specified loss). A held duplicate that itself ends bad is counted as
   discarded and its number is later counted lost, which the specification
   does not state. Recovery needs a history length larger than the path
