@@ -420,8 +420,8 @@ multicast with and without backpressure, reset in traffic), ``tb_ol_cls``
 (results against a model, table commands, learning, aging, reset),
 ``tb_ol_frer`` (recovery against a sequential model of vector recovery,
 numbers ``H-1`` and ``H`` ahead and behind for history lengths 1 to 32, then
-overlapping traffic checked for order, duplicates and the checker's row
-shadow), ``tb_ol_qm_shaper`` (the shapers of one port against a reference
+overlapping traffic checked for order per context and per port,
+duplicates and the checker's row shadow), ``tb_ol_qm_shaper`` (the shapers of one port against a reference
 model every cycle under random charge reports, holds, link drops and
 parameter writes, then rate and burst over 10,000 frames of 64, 65, 71, 72,
 512 and 1,522 bytes), ``tb_ol_qm_order`` (one port's queue management with
@@ -440,12 +440,17 @@ phases of ``frer_rollback``, and again in ``frer_held_short`` (1 and 2),
 has frames of the stream decided about every five cycles through the whole
 reset window, although the ports do not show whether one of them fell in the
 very cycle of the reset. Cases 4 and 7 are not aimed at there. On
-the unit, ``tb_ol_frer`` runs cases 1, 3 and 7 as directed phases, and its
-exact runs compare every decision of random interleavings against its model
-and count, and require, held frames forwarded and dropped, held frames
-forced out and copies that ended bad before their decision (cases 1, 2, 4
-and 5). The rogue copy of case 4 and the race of case 6 are not aimed at by
-the unit bench.
+the unit, ``tb_ol_frer`` runs cases 1, 3 and 7 as directed phases, and case
+5 as one with a duplicate held on the preemptable context of a port and
+dropped by the next express frame of that port, whose request must leave
+second and whose discard must be counted. One of its paths arrives on both
+contexts of one port, and its exact runs compare every decision of random
+interleavings against its model and count, and require, held frames
+forwarded and dropped, held frames forced out, also by the other context of
+their port, and copies that ended bad before their decision (cases 1, 2, 4
+and 5). Every request is checked to leave in header order per context and
+per port. The rogue copy of case 4 and the race of case 6 are not aimed at
+by the unit bench.
 
 #. ``frer_held_first_bad``. Two copies of one number overlap, and the first
    ends bad. The second is held and forwarded, and counted as passed.
@@ -457,8 +462,9 @@ the unit bench.
    its result is decided, the other path's copies arrive later. The bad copy
    never reaches recovery, and a later number already taken makes a good
    copy ``H`` or more behind rogue; with a longer history it passes.
-#. ``frer_held_forced``. The held frame's context receives its next frame
-   before the verdict. The held frame is sent first and dropped.
+#. ``frer_held_forced``. The held frame's port receives its next frame, in
+   either context, before the verdict. The held frame is sent first and
+   dropped.
 #. ``frer_sweep_race``. The reset timer of a stream expires in the cycle in
    which a frame of the stream is decided, for every order of the two in the
    pipeline. No frame passes twice and the reset is counted once.

@@ -39,5 +39,6 @@ bind ol_frer ol_frer_chk u_ol_frer_chk (
     .verdict_linked    (u_decide.park_valid[u_decide.end_dup_ctx] &&
                         !u_decide.park_decided[u_decide.end_dup_ctx]),
     .forced(u_decide.forced),
-    .release_take(u_decide.release_take)
+    .release_take(u_decide.release_take),
+    .parked(u_decide.parked)
 );

@@ -39,7 +39,8 @@ module ol_frer_chk (
     input logic                           verdict,
     input logic                           verdict_linked,
     input logic                           forced,
-    input logic                           release_take
+    input logic                           release_take,
+    input logic [           `OL_CTXS-1:0] parked
 );
 
   localparam int PORTS = `OL_PORTS;
@@ -104,6 +105,42 @@ module ol_frer_chk (
   a_one_release :
   assert property (@(posedge clk) disable iff (rst) !(forced && release_take));
 
+  // a port holds at most one frame
+  for (genvar q = 0; q < `OL_HOST_PORT; q++) begin : g_park
+    a_one_park_per_port :
+    assert property (@(posedge clk) disable iff (rst) !(parked[2*q] && parked[2*q+1]));
+  end
+
+  // requests of one port leave in header order, whichever context they are of
+  function automatic int port_of(int c);
+    return c == `OL_HOST_CTX ? `OL_HOST_PORT : c / 2;
+  endfunction
+
+  int port_order[PORTS][$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int q = 0; q < PORTS; q++) port_order[q].delete();
+    end else begin
+      if (m_fwd_valid && m_fwd_ready) begin
+        automatic int c = m_fwd[`OL_CLS_CTX];
+        automatic int q = port_of(c);
+        a_port_order :
+        assert (port_order[q].size() != 0 && port_order[q][0] == c)
+        else
+          $error(
+              "ol_frer: port %0d sent a request of context %0d out of header order, context %0d next",
+              q,
+              c,
+              port_order[q].size() != 0 ? port_order[q][0] : -1
+          );
+        if (port_order[q].size() != 0) void'(port_order[q].pop_front());
+      end
+      if (s_cls_valid && s_cls_ready)
+        port_order[port_of(s_cls[`OL_CLS_CTX])].push_back(s_cls[`OL_CLS_CTX]);
+    end
+  end
+
   a_no_op_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !d_valid);
 
@@ -162,7 +199,10 @@ module ol_frer_chk (
   endgenerate
 
   // pairing by order and generated sequence numbers against a model
+  // Numbers are given in join order, and a held frame can leave after a later
+  // frame of its stream from another port, so they are matched per context.
   logic [`OL_SEQ_W-1:0] gen_count[STREAMS];
+  logic [`OL_SEQ_W-1:0] gen_owed[CTXS][$];
   logic [`OL_SEQ_W:0] tag_seen[CTXS][HISTORY];
   int tags_in[CTXS];
   int results_out[CTXS];
@@ -171,6 +211,7 @@ module ol_frer_chk (
     if (rst) begin
       for (int s = 0; s < STREAMS; s++) gen_count[s] <= '0;
       for (int c = 0; c < CTXS; c++) begin
+        gen_owed[c].delete();
         tags_in[c] <= 0;
         results_out[c] <= 0;
       end
@@ -189,15 +230,15 @@ module ol_frer_chk (
         results_out[c] <= results_out[c] + 1;
         if (m_fwd[`OL_CLS_GEN]) begin
           a_gen_sequence :
-          assert (m_fwd[`OL_FWD_SEQ] == gen_count[h])
+          assert (gen_owed[c].size() != 0 && m_fwd[`OL_FWD_SEQ] == gen_owed[c][0])
           else
             $error(
                 "ol_frer: stream %0d got sequence %0d, expected %0d",
                 h,
                 m_fwd[`OL_FWD_SEQ],
-                gen_count[h]
+                gen_owed[c].size() != 0 ? int'(gen_owed[c][0]) : -1
             );
-          gen_count[h] <= gen_count[h] + 1'b1;
+          if (gen_owed[c].size() != 0) void'(gen_owed[c].pop_front());
         end
         if (m_fwd[`OL_CLS_RCV]) begin
           a_rcv_waits_for_tag :
@@ -209,6 +250,10 @@ module ol_frer_chk (
                    m_fwd[`OL_FWD_SEQ] == tag_seen[c][results_out[c]%HISTORY][`OL_SEQ_W-1:0]))
           else $error("ol_frer: recovery result of context %0d paired with the wrong tag", c);
         end
+      end
+      if (s_cls_valid && s_cls_ready && s_cls[`OL_CLS_GEN]) begin
+        gen_owed[s_cls[`OL_CLS_CTX]].push_back(gen_count[s_cls[`OL_CLS_HANDLE]]);
+        gen_count[s_cls[`OL_CLS_HANDLE]] <= gen_count[s_cls[`OL_CLS_HANDLE]] + 1'b1;
       end
     end
   end

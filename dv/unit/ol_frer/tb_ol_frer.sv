@@ -14,6 +14,7 @@ module tb_ol_frer;
   localparam int SETTLE = 10;
   localparam int TICK = 8192;
   localparam int PATHS = 3;
+  localparam int LANES = 4;
   localparam int STALL_LIMIT = 4000;
 
   // own generator, so that every simulator replays the same stimulus
@@ -101,6 +102,7 @@ module tb_ol_frer;
   int seen_held_forward;
   int seen_held_drop;
   int seen_forced;
+  int seen_forced_other;
   int seen_bad_first;
   int seen_any_restore;
   int seen_gen_bypass;
@@ -139,7 +141,11 @@ module tb_ol_frer;
     counters[s][C_RESETS]++;
   endfunction
 
-  // a held frame leaves ahead of the next frame of its context
+  function automatic int port_of(int c);
+    return c == `OL_HOST_CTX ? `OL_HOST_PORT : c / 2;
+  endfunction
+
+  // a held frame leaves ahead of the next frame of its port
   function automatic void ref_release(int c);
     expect_t e;
     e.id   = parks[c].id;
@@ -168,20 +174,22 @@ module tb_ol_frer;
       bad_first   = end_ahead[c].pop_front();
     end
 
-    if (parks[c].valid) begin
-      if (!parks[c].decided) begin
+    for (int x = 0; x < CTXS; x++) begin
+      if (port_of(x) != port_of(c) || !parks[x].valid) continue;
+      if (!parks[x].decided) begin
         seen_forced++;
-        counters[parks[c].stream][C_DISCARDED]++;
+        if (x != c) seen_forced_other++;
+        counters[parks[x].stream][C_DISCARDED]++;
         begin
-          int k = find_record(parks[c].link_ctx, parks[c].link_id);
-          if (k >= 0) records[parks[c].link_ctx][k].dup = 0;
+          int k = find_record(parks[x].link_ctx, parks[x].link_id);
+          if (k >= 0) records[parks[x].link_ctx][k].dup = 0;
         end
-        if (parks[c].open) begin
-          int k = find_record(c, parks[c].id);
-          if (k >= 0) records[c][k].kind = REC_NONE;
+        if (parks[x].open) begin
+          int k = find_record(x, parks[x].id);
+          if (k >= 0) records[x][k].kind = REC_NONE;
         end
       end
-      ref_release(c);
+      ref_release(x);
     end
 
     st = streams[s];
@@ -410,8 +418,10 @@ module tb_ol_frer;
     if (errors >= 30) $fatal(1, "tb_ol_frer: too many errors");
   endtask
 
-  // requests as they leave, checked in order per context
+  // requests as they leave, checked in order per context and per port
   int id_of_seq[CTXS][$];
+  int id_of_port[PORTS][$];
+  expect_t port_log[PORTS][$];
   int out_count[CTXS];
   int passed_good[STREAMS][int];
   bit frame_good[int];
@@ -424,11 +434,29 @@ module tb_ol_frer;
       m_fwd_ready <= rng.percent() < ready_percent;
       if (m_fwd_valid && m_fwd_ready) begin
         automatic int c = m_fwd[`OL_CLS_CTX];
+        automatic int q = port_of(c);
         automatic
         int
         id = m_fwd[`OL_CLS_MAP] | (m_fwd[`OL_CLS_SQ] << 9) | (m_fwd[`OL_CLS_CLASS] << 14);
         automatic bit pass = m_fwd[`OL_FWD_PASS];
         out_count[c]++;
+        port_log[q].push_back('{id: id, pass: pass});
+        if (id_of_port[q].size() != 0 && id_of_port[q][0] == id) begin
+          void'(id_of_port[q].pop_front());
+        end else begin
+          fail($sformatf(
+               "port %0d sent frame %0d of context %0d out of header order, expected frame %0d",
+               q,
+               id,
+               c,
+               id_of_port[q].size() != 0 ? id_of_port[q][0] : -1
+               ));
+          foreach (id_of_port[q][n])
+          if (id_of_port[q][n] == id) begin
+            id_of_port[q].delete(n);
+            break;
+          end
+        end
         if (m_fwd[`OL_CLS_GEN]) begin
           if (!gen_expect.exists(id)) begin
             fail($sformatf("frame %0d left with a generated number, none assigned", id));
@@ -578,6 +606,7 @@ module tb_ol_frer;
     // a result never starts in the time step in which the last one ended
     @(posedge clk);
     id_of_seq[c].push_back(id);
+    id_of_port[port].push_back(id);
     frame_stream[id] = s;
     frame_seq[id] = seq;
     s_cls_valid <= 1;
@@ -629,6 +658,7 @@ module tb_ol_frer;
     foreach (stream_list[n]) begin
       ids.push_back(frame_ids);
       id_of_seq[c].push_back(frame_ids);
+      id_of_port[port].push_back(frame_ids);
       frame_ids++;
     end
     fork
@@ -725,6 +755,20 @@ module tb_ol_frer;
     tick(SETTLE);
   endtask
 
+  task automatic read_counters(int s, output longint values[7]);
+    @(posedge clk);
+    s_cnt_valid  <= 1;
+    s_cnt_stream <= s;
+    forever begin
+      @(negedge clk);
+      if (s_cnt_ready) break;
+    end
+    @(posedge clk);
+    s_cnt_valid <= 0;
+    do @(posedge clk); while (!m_cnt_valid);
+    for (int k = 0; k < 7; k++) values[k] = m_cnt_data[k*32+:32];
+  endtask
+
   task automatic check_counters(string phase);
     for (int s = 0; s < 8; s++) begin
       @(posedge clk);
@@ -767,8 +811,12 @@ module tb_ol_frer;
   int ends_open[CTXS];
   copy_t sent[CTXS][$];
 
-  function automatic int path_ctx(int p);
-    return 2 * p;
+  // Path 0 arrives express or preemptable on port 0, so that the frames of
+  // one port meet in two contexts; the other paths are express only.
+  int split_percent;
+
+  function automatic int lane_ctx(int n);
+    return n < PATHS ? 2 * n : 1;
   endfunction
 
   copy_t stress_open[CTXS][$];
@@ -800,7 +848,8 @@ module tb_ol_frer;
       k.seq = (k.bad && rng.percent() < corrupt_percent) ? wrap(seq + rng.range(40, 1)) : seq;
       k.short_frame = 0;
       frame_good[k.id] = !k.bad;
-      path_queue[path_ctx(p)].push_back(k);
+      if (p == 0 && rng.percent() < split_percent) path_queue[1].push_back(k);
+      else path_queue[2*p].push_back(k);
     end
   endtask
 
@@ -858,11 +907,11 @@ module tb_ol_frer;
   task automatic run_exact(int end_first_percent);
     bit work;
     do begin
-      int c = path_ctx(rng.range(PATHS - 1, 0));
+      int c = lane_ctx(rng.range(LANES - 1, 0));
       int ahead = sent[c].size();
       work = 0;
-      for (int p = 0; p < PATHS; p++) begin
-        int x = path_ctx(p);
+      for (int n = 0; n < LANES; n++) begin
+        int x = lane_ctx(n);
         if (path_queue[x].size() != 0 || sent[x].size() != 0) work = 1;
       end
       if (ends_open[c] > 0 && path_queue[c].size() != 0) begin
@@ -899,7 +948,7 @@ module tb_ol_frer;
     fork
       begin
         while (copies_left() != 0) begin
-          automatic int c = path_ctx(rng.range(PATHS - 1, 0));
+          automatic int c = lane_ctx(rng.range(LANES - 1, 0));
           if (path_queue[c].size() != 0 && stress_open[c].size() < 2) begin
             automatic copy_t k = path_queue[c].pop_front();
             stress_open[c].push_back(k);
@@ -910,7 +959,7 @@ module tb_ol_frer;
       end
       begin
         while (copies_left() != 0 || open_left() != 0) begin
-          automatic int c = path_ctx(rng.range(PATHS - 1, 0));
+          automatic int c = lane_ctx(rng.range(LANES - 1, 0));
           if (stress_open[c].size() != 0 && rng.percent() < 30) begin
             automatic copy_t k = stress_open[c].pop_front();
             send_end(c, k.bad);
@@ -929,11 +978,13 @@ module tb_ol_frer;
     errors = 0;
     frame_ids = 1;
     ready_percent = 100;
+    split_percent = 40;
     exact = 1;
     strict_duplicates = 1;
     seen_gen_bypass = 0;
     seen_gen_checked = 0;
     seen_frame_after = 0;
+    seen_forced_other = 0;
     for (int s = 0; s < STREAMS; s++) begin
       streams[s] = '{default: 0};
       for (int k = 0; k < 7; k++) counters[s][k] = 0;
@@ -1004,6 +1055,84 @@ module tb_ol_frer;
       step_end(0);
       step_end(2);
       drain();
+    end
+
+    // directed: a duplicate held on the preemptable context of port 0 is
+    // dropped by the next express frame of port 0, and its request leaves
+    // first; the passed copy on port 2 ends bad after that
+    $display("tb_ol_frer: held frame dropped by the other context of its port");
+    begin
+      copy_t k;
+      int held_id, next_id;
+      longint prior[7], later[7];
+      drain();
+      configure(0, 1, 2, 0);
+      read_counters(0, prior);
+      k = '{
+          id: frame_ids++,
+          stream: 0,
+          rcv: 1,
+          has_tag: 1,
+          seq: 200,
+          bad: 1,
+          short_frame: 0
+      };
+      path_queue[4].push_back(k);
+      frame_good[k.id] = 0;
+      held_id = frame_ids;
+      k = '{
+          id: frame_ids++,
+          stream: 0,
+          rcv: 1,
+          has_tag: 1,
+          seq: 200,
+          bad: 0,
+          short_frame: 0
+      };
+      path_queue[1].push_back(k);
+      frame_good[k.id] = 1;
+      next_id = frame_ids;
+      k = '{
+          id: frame_ids++,
+          stream: 0,
+          rcv: 1,
+          has_tag: 1,
+          seq: 201,
+          bad: 0,
+          short_frame: 0
+      };
+      path_queue[0].push_back(k);
+      frame_good[k.id] = 1;
+      port_log[0].delete();
+      step_result(4);
+      step_result(1);
+      if (port_log[0].size() != 0 || !parks[1].valid)
+        fail("the preemptable duplicate was not held");
+      step_result(0);
+      if (port_log[0].size() != 2 || port_log[0][0].id != held_id || port_log[0][0].pass ||
+          port_log[0][1].id != next_id || !port_log[0][1].pass)
+        fail($sformatf(
+             "port 0 sent %0d requests, expected frame %0d discarded, then frame %0d passed",
+             port_log[0].size(),
+             held_id,
+             next_id
+             ));
+      step_end(4);
+      step_end(1);
+      step_end(0);
+      drain();
+      if (port_log[0].size() != 2)
+        fail($sformatf("port 0 sent %0d requests, expected 2", port_log[0].size()));
+      read_counters(0, later);
+      if (later[C_PASSED] - prior[C_PASSED] != 2 ||
+          later[C_DISCARDED] - prior[C_DISCARDED] != 1 || later[C_ROGUE] != prior[C_ROGUE])
+        fail($sformatf(
+             "held frame dropped by its port: passed +%0d discarded +%0d rogue +%0d, expected +2 +1 +0",
+             later[C_PASSED] - prior[C_PASSED],
+             later[C_DISCARDED] - prior[C_DISCARDED],
+             later[C_ROGUE] - prior[C_ROGUE]
+             ));
+      check_counters("held frame dropped by its port");
     end
 
     // directed: a corrupted number taken in the take-any state ends bad
@@ -1173,7 +1302,7 @@ module tb_ol_frer;
         length = rng.range(24, 2);
         for (int n = 0; n < length; n++) list.push_back(rng.range(11, 8));
         if (burst % 5 == 0) list.push_back(6);
-        send_burst(path_ctx(rng.range(PATHS - 1, 0)), list);
+        send_burst(lane_ctx(rng.range(LANES - 1, 0)), list);
         tick(rng.range(3, 0));
       end
       drain();
@@ -1198,15 +1327,18 @@ module tb_ol_frer;
 
     for (int c = 0; c < CTXS; c++) begin
       if (id_of_seq[c].size() != 0) fail($sformatf("context %0d has frames without requests", c));
+      if (c < PORTS && id_of_port[c].size() != 0)
+        fail($sformatf("port %0d has frames without requests", c));
       if (exact && expected[c].size() != 0)
         fail($sformatf("context %0d expected more requests", c));
     end
-    $display("tb_ol_frer: held and forwarded %0d, held and dropped %0d, forced out %0d",
-             seen_held_forward, seen_held_drop, seen_forced);
+    $display(
+        "tb_ol_frer: held and forwarded %0d, held and dropped %0d, forced out %0d, by the other context %0d",
+        seen_held_forward, seen_held_drop, seen_forced, seen_forced_other);
     $display("tb_ol_frer: ended bad before decision %0d, take-any restored %0d", seen_bad_first,
              seen_any_restore);
-    if (seen_held_forward == 0 || seen_held_drop == 0 || seen_forced == 0 || seen_bad_first == 0 ||
-        seen_any_restore == 0)
+    if (seen_held_forward == 0 || seen_held_drop == 0 || seen_forced == 0 ||
+        seen_forced_other < 2 || seen_bad_first == 0 || seen_any_restore == 0)
       fail("a recovery case was never reached");
     if (errors != 0) $fatal(1, "tb_ol_frer: FAIL, %0d errors", errors);
     $display("tb_ol_frer: PASS");
