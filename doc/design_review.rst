@@ -360,4 +360,4 @@ proposal was withdrawn, and the order fault stays a known issue.
        design only when the next frame of its own context is.
      - minor
      - None yet.
-     - none (listed in the known issues)
+     - ``frer_held_port.241`` and ``frer_held_port.242`` (known failing)

@@ -250,6 +250,14 @@ Top-level tests
      - three overlapping copies of one number: the third is discarded, the
        held second leaves when the first ends bad; with the held second bad
        as well, the good third copy is lost as declared
+   * - ``frer_held_port``
+     - a 300-byte duplicate held while its passed copy of about 1,500
+       bytes arrives at 1 Gb/s on another port, and right after it a
+       64-byte frame with the next number on the duplicate's port, on the
+       other MAC merge context (``pre_express``, ``express_pre``) or on the
+       same one (``same_context``); the duplicate is discarded at the next
+       number's decision and never leaves, whether the passed copy then
+       ends bad or good, and the recovery counters show it discarded once
    * - ``frer_wrap_timer``
      - numbers wrapping on one path while the other is silent, then the
        reset timer on a silent stream, and the late path's frames taken

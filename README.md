@@ -222,8 +222,9 @@ or a feature not built yet.
 - FRER: a duplicate held for a passed copy still arriving is dropped if the
   next frame of its own receive context arrives first (the interface
   specification says the next frame of its port, so a preemptable held
-  duplicate can leave after a later express frame of its port; found by
-  review, no test drives that), and a third overlapping copy
+  duplicate can leave after a later express frame of its port, and an
+  express one after a later preemptable frame; `frer_held_port.241` and
+  `.242` fail on it), and a third overlapping copy
   of one sequence number is discarded; each loses a good frame when the
   first copy then ends bad (`frer_lost_forced`, `frer_lost_third` check
   the specified loss). A held duplicate that itself ends bad is counted as
