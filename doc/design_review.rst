@@ -361,5 +361,7 @@ proposal was withdrawn, and the order fault stays a known issue.
      - minor
      - Fixed apart from the proposal. The next frame of the held frame's
        port, in either context, drops it, and its request is sent first.
-     - ``tb_ol_frer`` (directed phase and both contexts of one port in its
-       random runs); order per port asserted in the ``ol_frer`` checker
+     - ``frer_held_port`` (both orders of the two contexts, and one
+       context); ``tb_ol_frer`` (directed phase and both contexts of one
+       port in its random runs); order per port asserted in the ``ol_frer``
+       checker
