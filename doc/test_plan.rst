@@ -428,15 +428,15 @@ multicast with and without backpressure, reset in traffic), ``tb_ol_cls``
 (results against a model, table commands, learning, aging, reset),
 ``tb_ol_frer`` (recovery against a sequential model of vector recovery,
 numbers ``H-1`` and ``H`` ahead and behind for history lengths 1 to 32, then
-overlapping traffic checked for order per context and per port,
-duplicates and the checker's row shadow), ``tb_ol_qm_shaper`` (the shapers of one port against a reference
-model every cycle under random charge reports, holds, link drops and
-parameter writes, then rate and burst over 10,000 frames of 64, 65, 71, 72,
-512 and 1,522 bytes), ``tb_ol_qm_order`` (one port's queue management with
-a transmitter model, every frame sent whole checked against the earlier
-copies of its queue, directed cases and 30,000 random cycles of mask, mode
-and hold changes, link drops and flushes) and ``tb_crc`` for the CRC-32
-against vectors from ``zlib.crc32``.
+overlapping traffic checked for order per context and per port, duplicates
+and the checker's row shadow), ``tb_ol_qm_shaper`` (the shapers of one port
+against a reference model every cycle under random charge reports, holds,
+link drops and parameter writes, then rate and burst over 10,000 frames of
+64, 65, 71, 72, 512 and 1,522 bytes), ``tb_ol_qm_order`` (one port's queue
+management with a transmitter model, every frame sent whole checked against
+the earlier copies of its queue, directed cases and 30,000 random cycles of
+mask, mode and hold changes, link drops and flushes) and ``tb_crc`` for the
+CRC-32 against vectors from ``zlib.crc32``.
 
 Recovery cases
 --------------
@@ -450,10 +450,10 @@ reset window, although the ports do not show whether one of them fell in the
 very cycle of the reset. Cases 4 and 7 are not aimed at there. On
 the unit, ``tb_ol_frer`` runs cases 1, 3 and 7 as directed phases, and case
 5 as one with a duplicate held on the preemptable context of a port and
-dropped by the next express frame of that port, whose request must leave
-second and whose discard must be counted. One of its paths arrives on both
-contexts of one port, and its exact runs compare every decision of random
-interleavings against its model and count, and require, held frames
+dropped by the next express frame of that port. The duplicate's request must
+leave first and its discard must be counted. One of its paths arrives on
+both contexts of one port, and its exact runs compare every decision of
+random interleavings against its model and count, and require, held frames
 forwarded and dropped, held frames forced out, also by the other context of
 their port, and copies that ended bad before their decision (cases 1, 2, 4
 and 5). Every request is checked to leave in header order per context and
