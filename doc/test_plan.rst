@@ -336,6 +336,19 @@ Top-level tests
        copies, refusals last per ingress port and counted in ``ADM_DROP``
        and ``ADM_DROP_LIMIT``, every admitted copy delivered intact once
        ``m_axis_tready`` rises
+   * - ``adm_be_limit_hold``
+     - MAC merge active on a random line port with ``verify_dis``, and
+       ``PORT_BE_LIMIT`` of 8, 14, 32, 40 and a random 8 to 40 cells while
+       its preemptable channel is held with the line idle (``+adm_variant``
+       ``express`` stops the express channel, ``MM_PRE_MASK`` 0, by
+       withholding the PCS strobes, and ``pcs`` stops the preemptable
+       channel the same way); three 10 Gb/s ports send one-cell frames of 64
+       to 67 bytes to it through static FDB entries back to back for 1,500
+       cycles. Nothing leaves while stopped, exactly the limit is admitted,
+       admitted copies plus the rise of ``ADM_DROP_LIMIT`` equal the copies
+       sent, refusals come last per ingress port, and after the release
+       every admitted copy leaves intact and in order as one mPacket of its
+       channel, with ``MM_HOLD`` counting each hold
    * - ``irq_causes``
      - each ``IRQ_STATUS`` cause raised by its port event with and without
        its enable, the ``irq`` level and the write of one to clear; the

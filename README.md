@@ -197,8 +197,11 @@ or a feature not built yet.
   Not reached by a top-level test.
 - A stopped egress port can leave one cell of its preemptable channel out
   of its cells in use, because the transmitter's preemptable feed holds up
-  to ten words that the buffer cannot see, so `PORT_BE_LIMIT` can admit one
-  copy more when preemptable copies are read ahead. Found by reasoning.
+  to ten words that the buffer cannot see, so `PORT_BE_LIMIT` admits one
+  copy more when preemptable copies are read ahead (`adm_be_limit_hold`
+  seeds 211 and 212 under hold and 214 with the PCS strobes withheld, one
+  copy over the limit in every round; the express channel of seed 213
+  admits exactly the limit).
 - An edited frame (an R-TAG inserted, or a removal port whose frame has no
   R-TAG) can pass a legal split point while its end is not yet in the
   transmit feed, because its stored length is taken six bytes short, so its
