@@ -10,6 +10,7 @@ dv/chk/ol_fifo_chk.sv
 dv/chk/ol_rx_chk.sv
 dv/chk/ol_tx_chk.sv
 dv/chk/ol_tx_charge_chk.sv
+dv/chk/ol_tx_cells_chk.sv
 dv/chk/ol_frer_rtag_chk.sv
 dv/chk/ol_buf_chk.sv
 dv/chk/ol_buf_ctx_chk.sv
@@ -24,6 +25,7 @@ dv/chk/ol_qm_flush_chk.sv
 dv/chk/ol_qm_admk_chk.sv
 dv/chk/ol_qm_shaper_chk.sv
 dv/chk/ol_csr_chk.sv
+dv/chk/ol_csr_host_cells_chk.sv
 dv/chk/ol_switch_port_chk.sv
 dv/chk/ol_lib_binds.sv
 dv/chk/ol_rx_bind.sv

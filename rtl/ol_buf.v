@@ -23,6 +23,8 @@ module ol_buf (
     output     [           2*`OL_PORTS*5-1:0] m_rd_level,
     input      [             2*`OL_PORTS-1:0] m_rd_ready,
     output     [             2*`OL_PORTS-1:0] m_rd_soon,
+    output     [             2*`OL_PORTS-1:0] m_rd_cell,
+    input      [  2*`OL_PORTS*`OL_DONE_W-1:0] cell_done,
     output     [          `OL_CELL_CNT_W-1:0] free_cells,
     output reg [`OL_PORTS*`OL_CELL_CNT_W-1:0] port_cells
 );
@@ -390,7 +392,7 @@ module ol_buf (
   // read engines
   wire [             CHANNELS-1:0] done_valid;
   wire [             CHANNELS-1:0] done_grant;
-  wire [           CHANNELS*2-1:0] cell_leave;
+  wire [             CHANNELS-1:0] cell_drained;
   wire [      CHANNELS*CELL_W-1:0] done_cell;
   wire [CHANNELS*`OL_FANOUT_W-1:0] done_fanout;
 
@@ -440,7 +442,8 @@ module ol_buf (
           .done_cell   (done_cell[ch*CELL_W+:CELL_W]),
           .done_fanout (done_fanout[ch*`OL_FANOUT_W+:`OL_FANOUT_W]),
           .done_grant  (done_grant[ch]),
-          .cell_leave  (cell_leave[ch*2+:2])
+          .m_rd_cell   (m_rd_cell[ch]),
+          .cell_drained(cell_drained[ch])
       );
     end
   endgenerate
@@ -510,13 +513,36 @@ module ol_buf (
       .add_map      (add_map)
   );
 
-  // cells leaving each port, from both channels
+  // Cells leaving each port, from both channels. The transmitters' reports
+  // are registered here, a long way from the ports.
+  localparam DONE_W = `OL_DONE_W;
+  localparam LEAVE_W = DONE_W + 1;
+  localparam PORT_LEAVE_W = LEAVE_W + 1;
+
+  reg [CHANNELS*DONE_W-1:0] cell_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cell_done_reg <= {(CHANNELS * DONE_W) {1'b0}};
+    end else begin
+      cell_done_reg <= cell_done;
+    end
+  end
+
+  integer leave_ch;
   integer port;
-  reg [PORTS*3-1:0] port_leave;
+  reg [CHANNELS*LEAVE_W-1:0] cell_leave;
+  reg [PORTS*PORT_LEAVE_W-1:0] port_leave;
 
   always @(*) begin
+    for (leave_ch = 0; leave_ch < CHANNELS; leave_ch = leave_ch + 1) begin
+      cell_leave[leave_ch*LEAVE_W+:LEAVE_W] = {1'b0, cell_done_reg[leave_ch*DONE_W+:DONE_W]} +
+          {{DONE_W{1'b0}}, cell_drained[leave_ch]};
+    end
     for (port = 0; port < PORTS; port = port + 1) begin
-      port_leave[port*3+:3] = {1'b0, cell_leave[port*4+:2]} + {1'b0, cell_leave[port*4+2+:2]};
+      port_leave[port*PORT_LEAVE_W+:PORT_LEAVE_W] =
+          {1'b0, cell_leave[2*port*LEAVE_W+:LEAVE_W]} +
+          {1'b0, cell_leave[(2*port+1)*LEAVE_W+:LEAVE_W]};
     end
   end
 
@@ -538,7 +564,7 @@ module ol_buf (
             ((add_valid && add_map[e]) ?
                 {{(`OL_CELL_CNT_W - COUNT_W) {1'b0}}, add_rest} : {`OL_CELL_CNT_W{1'b0}}) +
             {{(`OL_CELL_CNT_W - 1) {1'b0}}, ans_map[e]} -
-            {{(`OL_CELL_CNT_W - 3) {1'b0}}, port_leave[e*3+:3]};
+            {{(`OL_CELL_CNT_W - PORT_LEAVE_W) {1'b0}}, port_leave[e*PORT_LEAVE_W+:PORT_LEAVE_W]};
       end
     end
   end

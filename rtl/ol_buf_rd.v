@@ -43,7 +43,8 @@ module ol_buf_rd #(
     output [     `OL_CELL_W-1:0] done_cell,
     output [   `OL_FANOUT_W-1:0] done_fanout,
     input                        done_grant,
-    output [                1:0] cell_leave
+    output                       m_rd_cell,
+    output                       cell_drained
 );
 
   localparam FIFO_DEPTH = 16;
@@ -434,7 +435,7 @@ module ol_buf_rd #(
   wire [5:0] used_base = used_reg + {1'b0, push_count} - {1'b0, resv_free} - (pop ? 6'd1 : 6'd0);
 
   wire [FIFO_DEPTH-1:0] entry_write;
-  wire [FIFO_DEPTH-1:0] entry_end;
+  wire [FIFO_DEPTH-1:0] entry_mark;
   wire [`OL_DW_W-1:0] entry_word[0:FIFO_DEPTH-1];
 
   genvar entry;
@@ -446,6 +447,7 @@ module ol_buf_rd #(
       wire [3:0] offset = INDEX - wr_ptr_reg;
       wire [2:0] source = LINE + shift;
       wire last = (offset == push_words - 4'd1) && push_end;
+      wire [3:0] position = push_start + offset;
       reg [`OL_DW_W-1:0] word;
 
       always @(*) begin
@@ -458,8 +460,11 @@ module ol_buf_rd #(
         word[`OL_DW_PCTX]  = PCH[0];
       end
 
+      // The eighth word of a cell ends it, whether or not the cell is known
+      // complete yet, and so does the frame's end word. An empty end word in
+      // position 8 follows a cell already ended by its eighth word.
       assign entry_write[entry] = push && (offset < push_words);
-      assign entry_end[entry]   = rec_end && (offset == push_words - 4'd1);
+      assign entry_mark[entry]  = (position == 4'd7) || (last && !position[3]);
       assign entry_word[entry]  = word;
 
       always @(posedge clk) begin
@@ -502,39 +507,43 @@ module ol_buf_rd #(
     end
   end
 
-  // Cells in use of the port. A cell stays counted until the word that ends
-  // it leaves the fifo, so that a stopped transmitter's prefetch is still
-  // counted. A cell that ends with no new words marks the newest word, which
-  // is its own, and a drained cell or one whose words are gone leaves at once.
-  reg  [FIFO_DEPTH-1:0] cell_end_reg;
-  reg  [           1:0] cell_leave_reg;
+  // Cell marks, one per fifo entry and one beside the registered read word.
+  // The port counts a cell until the transmitter has finished with the word
+  // that carries its mark. A drained frame pushes no words, so each of its
+  // cells leaves the count when the engine ends it.
+  reg [FIFO_DEPTH-1:0] mark_reg;
+  reg                  head_mark_reg;
+  reg                  drained_reg;
 
-  wire [           3:0] prev_ptr = wr_ptr_reg - 4'd1;
-  wire                  words_left = level_reg > (pop ? 5'd1 : 5'd0);
-  wire                  mark_new = rec_end && push && (push_words != 4'd0);
-  wire                  mark_prev = rec_end && push && (push_words == 4'd0) && words_left;
-  wire                  leave_now = rec_end && !mark_new && !mark_prev;
-  wire                  leave_pop = pop && cell_end_reg[rd_ptr_reg];
+  wire head_mark_stay = entry_write[head_ptr] ? entry_mark[head_ptr] : head_mark_reg;
+  wire head_mark_after = entry_write[after_ptr] ? entry_mark[after_ptr] : mark_reg[after_ptr];
 
-  integer               index;
+  integer index;
 
   always @(posedge clk) begin
     if (rst) begin
-      cell_end_reg   <= {FIFO_DEPTH{1'b0}};
-      cell_leave_reg <= 2'd0;
+      mark_reg      <= {FIFO_DEPTH{1'b0}};
+      head_mark_reg <= 1'b0;
     end else begin
       for (index = 0; index < FIFO_DEPTH; index = index + 1) begin
         if (entry_write[index]) begin
-          cell_end_reg[index] <= entry_end[index];
-        end else if (mark_prev && (prev_ptr == index[3:0])) begin
-          cell_end_reg[index] <= 1'b1;
+          mark_reg[index] <= entry_mark[index];
         end
       end
-      cell_leave_reg <= {1'b0, leave_now} + {1'b0, leave_pop};
+      head_mark_reg <= pop ? head_mark_after : head_mark_stay;
     end
   end
 
-  assign cell_leave = cell_leave_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      drained_reg <= 1'b0;
+    end else begin
+      drained_reg <= rec_end && !stage1_reg[R_PUSH];
+    end
+  end
+
+  assign m_rd_cell = head_mark_reg;
+  assign cell_drained = drained_reg;
 
   // The start word of a cut-through frame still arriving waits for the
   // context's start gate, so that no later word can come too late for it.

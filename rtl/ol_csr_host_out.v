@@ -7,6 +7,8 @@ module ol_csr_host_out (
     input  [  2*`OL_DW_W-1:0] s_rd,
     input  [2*`OL_DESC_W-1:0] s_rd_desc,
     output [             1:0] s_rd_ready,
+    input  [             1:0] s_rd_cell,
+    output [2*`OL_DONE_W-1:0] cell_done,
     output [            63:0] m_axis_tdata,
     output [             7:0] m_axis_tkeep,
     output                    m_axis_tlast,
@@ -21,7 +23,8 @@ module ol_csr_host_out (
   localparam QUEUE_W = `OL_QUEUE_W;
   localparam CHG_W = `OL_CHG_W;
   localparam BYTES_W = `OL_CHG_BYTES_W;
-  localparam OUT_W = 64 + 8 + 1 + `OL_PORT_W + QUEUE_W;
+  localparam OUT_W = 64 + 8 + 1 + `OL_PORT_W + QUEUE_W + 2;
+  localparam DONE_W = `OL_DONE_W;
   localparam [BYTES_W-1:0] OVERHEAD = `OL_CHG_OVERHEAD;
 
   wire [          63:0] in_data = s_rd[`OL_DW_DATA];
@@ -41,6 +44,7 @@ module ol_csr_host_out (
   reg  [`OL_PORT_W-1:0] source_reg;
   reg  [   QUEUE_W-1:0] hold_queue_reg;
   reg  [   QUEUE_W-1:0] queue_reg;
+  reg                   hold_mark_reg;
 
   wire                  out_ready;
   wire                  take = s_rd_valid[0] && (!hold_valid_reg || out_ready);
@@ -87,6 +91,23 @@ module ol_csr_host_out (
     end
   end
 
+  // Cell marks. An empty end word that closes the held word brings its mark
+  // along, and one dropped alone is finished at once. A cell is finished when
+  // the beat carrying its mark is taken on m_axis.
+  wire       in_mark = s_rd_cell[0];
+  wire [1:0] push_marks = {1'b0, hold_mark_reg} + {1'b0, take && in_empty_end && in_mark};
+  wire       drop_mark = take && in_empty_end && in_mark && !hold_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_mark_reg <= 1'b0;
+    end else if (take) begin
+      hold_mark_reg <= in_mark && !in_empty_end;
+    end else if (push) begin
+      hold_mark_reg <= 1'b0;
+    end
+  end
+
   // output stage
   wire [OUT_W-1:0] out_data;
   wire [      1:0] out_level;
@@ -99,7 +120,7 @@ module ol_csr_host_out (
       .rst    (rst),
       .s_valid(push),
       .s_ready(out_ready),
-      .s_data ({hold_queue_reg, hold_source_reg, push_last, keep, hold_data_reg}),
+      .s_data ({push_marks, hold_queue_reg, hold_source_reg, push_last, keep, hold_data_reg}),
       .m_valid(m_axis_tvalid),
       .m_ready(m_axis_tready),
       .m_data (out_data),
@@ -114,7 +135,8 @@ module ol_csr_host_out (
 
   // charge report of channel 0, one cycle after each beat taken on m_axis
   wire               beat = m_axis_tvalid && m_axis_tready;
-  wire [QUEUE_W-1:0] out_queue = out_data[OUT_W-1-:QUEUE_W];
+  wire [QUEUE_W-1:0] out_queue = out_data[OUT_W-3-:QUEUE_W];
+  wire [        1:0] out_marks = out_data[OUT_W-1-:2];
   reg  [BYTES_W-1:0] beat_bytes;
   reg                open_reg;
   reg                charge_busy_reg;
@@ -183,7 +205,21 @@ module ol_csr_host_out (
   end
 
   // the host port has one channel and never holds a frame
-  assign tx_charge  = {{CHG_W{1'b0}}, charge};
+  assign tx_charge = {{CHG_W{1'b0}}, charge};
+
+  // cells finished, registered toward the buffer
+  reg [DONE_W-1:0] cell_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cell_done_reg <= {DONE_W{1'b0}};
+    end else begin
+      cell_done_reg <= (beat ? {{(DONE_W - 2) {1'b0}}, out_marks} : {DONE_W{1'b0}}) +
+          {{(DONE_W - 1) {1'b0}}, drop_mark};
+    end
+  end
+
+  assign cell_done  = {{DONE_W{1'b0}}, cell_done_reg};
 
   // the host port has no preemptable channel
   assign s_rd_ready = {1'b0, take};

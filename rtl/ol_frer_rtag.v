@@ -5,12 +5,14 @@ module ol_frer_rtag (
     input                  rst,
     input                  s_valid,
     input  [ `OL_DW_W-1:0] s_word,
+    input                  s_cell,
     input  [          1:0] s_op,
     input  [`OL_SEQ_W-1:0] s_seq,
     input                  s_tagged,
     output                 s_ready,
     output                 m_valid,
     output [ `OL_DW_W-1:0] m_word,
+    output [          1:0] m_cells,
     input                  m_ready
 );
 
@@ -348,6 +350,28 @@ module ol_frer_rtag (
       out_word[`OL_DW_BAD]   = out_end && s_word[`OL_DW_BAD];
     end
   end
+
+  // Cell marks. A marked word whose last byte goes on in the carry register
+  // passes its mark to the next output word, which always takes the whole
+  // carry: the next edited word, or the drain word after an end word. One
+  // output word can end two cells when the editor shifts the bytes.
+  reg carry_mark_reg;
+  wire in_mark = s_valid && !drain_reg && s_cell;
+  wire mark_defer = in_end ? (leftover != 4'd0) : swallow || (mode_next == MODE_INSERT) ||
+      (mode_next == MODE_INSERT_UNTAGGED) || (mode_next == MODE_REMOVE) ||
+      (mode_next == MODE_REMOVE_UNTAGGED) || (mode_next == MODE_LAG);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      carry_mark_reg <= 1'b0;
+    end else if (take) begin
+      carry_mark_reg <= in_mark && mark_defer;
+    end else if (drain_reg && m_ready) begin
+      carry_mark_reg <= 1'b0;
+    end
+  end
+
+  assign m_cells = {1'b0, carry_mark_reg} + {1'b0, in_mark && !mark_defer};
 
   assign s_ready = take;
   assign m_valid = out_valid;

@@ -126,6 +126,8 @@ module ol_switch (
   wire [  CHANNELS*LEVEL_W-1:0] rd_level;
   wire [         CHANNELS-1:0] rd_ready;
   wire [         CHANNELS-1:0] rd_soon;
+  wire [         CHANNELS-1:0] rd_cell;
+  wire [CHANNELS*`OL_DONE_W-1:0] cell_done;
 
   // events
   wire [LINE_PORTS*`OL_TXEV_W-1:0] tx_event;
@@ -237,6 +239,8 @@ module ol_switch (
           .s_rd_level   (rd_level[2*LEVEL_W*p+:2*LEVEL_W]),
           .s_rd_ready   (rd_ready[2*p+:2]),
           .s_rd_soon    (rd_soon[2*p+:2]),
+          .s_rd_cell    (rd_cell[2*p+:2]),
+          .cell_done    (cell_done[2*`OL_DONE_W*p+:2*`OL_DONE_W]),
           .cfg_mm       (cfg_mm[`OL_MMCFG_W*p+:`OL_MMCFG_W]),
           .mm_verify_rx (mm_verify_rx[p]),
           .mm_respond_rx(mm_respond_rx[p]),
@@ -271,6 +275,8 @@ module ol_switch (
       .m_rd_level  (rd_level),
       .m_rd_ready  (rd_ready),
       .m_rd_soon   (rd_soon),
+      .m_rd_cell   (rd_cell),
+      .cell_done   (cell_done),
       .free_cells  (free_cells),
       .port_cells  (port_cells)
   );
@@ -438,6 +444,8 @@ module ol_switch (
       .s_rd             (rd[2*`OL_DW_W*`OL_HOST_PORT+:2*`OL_DW_W]),
       .s_rd_desc        (rd_desc[2*`OL_DESC_W*`OL_HOST_PORT+:2*`OL_DESC_W]),
       .s_rd_ready       (rd_ready[2*`OL_HOST_PORT+:2]),
+      .s_rd_cell        (rd_cell[2*`OL_HOST_PORT+:2]),
+      .cell_done        (cell_done[2*`OL_DONE_W*`OL_HOST_PORT+:2*`OL_DONE_W]),
       .tx_charge        (tx_charge[2*`OL_CHG_W*`OL_HOST_PORT+:2*`OL_CHG_W]),
       .link_up          (link_up),
       .free_cells       (free_cells),

@@ -19,6 +19,8 @@ module ol_tx #(
     input  [   2*LEVEL_W-1:0] s_rd_level,
     input  [             1:0] s_rd_soon,
     output [             1:0] s_rd_ready,
+    input  [             1:0] s_rd_cell,
+    output [2*`OL_DONE_W-1:0] cell_done,
     input  [ `OL_MMCFG_W-1:0] cfg_mm,
     input                     mm_verify_rx,
     input                     mm_respond_rx,
@@ -88,6 +90,10 @@ module ol_tx #(
   wire [   `OL_DW_W-1:0] e_edit_word;
   wire                   p_edit_valid;
   wire [   `OL_DW_W-1:0] p_edit_word;
+  wire [            1:0] e_edit_cells;
+  wire [            1:0] p_edit_cells;
+  wire [ `OL_DONE_W-1:0] e_cells_done;
+  wire [ `OL_DONE_W-1:0] p_cells_done;
 
   wire [ `OL_DESC_W-1:0] e_desc = s_rd_desc[0+:`OL_DESC_W];
   wire [ `OL_DESC_W-1:0] p_desc = s_rd_desc[`OL_DESC_W+:`OL_DESC_W];
@@ -122,12 +128,14 @@ module ol_tx #(
       .rst     (rst),
       .s_valid (rd_offer[0]),
       .s_word  (s_rd[0+:`OL_DW_W]),
+      .s_cell  (s_rd_cell[0]),
       .s_op    (e_desc[`OL_DESC_RTAG_OP]),
       .s_seq   (e_desc[`OL_DESC_SEQ]),
       .s_tagged(e_desc[`OL_DESC_TAGGED]),
       .s_ready (rd_take[0]),
       .m_valid (e_edit_valid),
       .m_word  (e_edit_word),
+      .m_cells (e_edit_cells),
       .m_ready (e_read)
   );
 
@@ -136,12 +144,14 @@ module ol_tx #(
       .rst     (rst),
       .s_valid (rd_offer[1]),
       .s_word  (s_rd[`OL_DW_W+:`OL_DW_W]),
+      .s_cell  (s_rd_cell[1]),
       .s_op    (p_desc[`OL_DESC_RTAG_OP]),
       .s_seq   (p_desc[`OL_DESC_SEQ]),
       .s_tagged(p_desc[`OL_DESC_TAGGED]),
       .s_ready (rd_take[1]),
       .m_valid (p_edit_valid),
       .m_word  (p_edit_word),
+      .m_cells (p_edit_cells),
       .m_ready (p_read)
   );
 
@@ -179,6 +189,7 @@ module ol_tx #(
       .rst        (rst),
       .s_rd_valid (e_edit_valid),
       .s_rd       (e_edit_word),
+      .s_rd_cells (e_edit_cells),
       .s_rd_ct    (e_desc[`OL_DESC_CT] && e_edit_word[`OL_DW_START]),
       .s_rd_level (s_rd_level[0+:LEVEL_W]),
       .s_rd_soon  (s_rd_soon[0]),
@@ -200,6 +211,7 @@ module ol_tx #(
       .rst        (rst),
       .s_rd_valid (p_edit_valid),
       .s_rd       (p_edit_word),
+      .s_rd_cells (p_edit_cells),
       .s_rd_ct    (1'b0),
       .s_rd_level (s_rd_level[LEVEL_W+:LEVEL_W]),
       .s_rd_soon  (s_rd_soon[1]),
@@ -285,11 +297,26 @@ module ol_tx #(
       .p_sent        (p_sent),
       .e_cut         (e_cut),
       .p_cut         (p_cut),
-      .p_held        (p_held)
+      .p_held        (p_held),
+      .e_cells_done  (e_cells_done),
+      .p_cells_done  (p_cells_done)
   );
 
   assign s_rd_ready = rd_take;
   assign m_tx_valid = !rst;
+
+  // cells finished per channel, registered toward the buffer
+  reg [2*`OL_DONE_W-1:0] cell_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cell_done_reg <= {(2 * `OL_DONE_W) {1'b0}};
+    end else begin
+      cell_done_reg <= {p_cells_done, e_cells_done};
+    end
+  end
+
+  assign cell_done = cell_done_reg;
 
   // frame length as sent, per channel over every fragment
   // The words sent are registered first and summed a cycle later, so the

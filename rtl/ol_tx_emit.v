@@ -1,38 +1,40 @@
 `include "ol_defs.vh"
 
 module ol_tx_emit (
-    input                  clk,
-    input                  rst,
-    input                  e_valid,
-    input  [`OL_TXE_W-1:0] e_entry,
-    output                 e_pop,
-    input                  ct_ok,
-    input                  p_valid,
-    input  [`OL_TXE_W-1:0] p_entry,
-    output                 p_pop,
-    output                 p_split,
-    input                  p_legal,
-    input  [         31:0] p_mcrc,
-    input                  mm_active,
-    input                  mm_hold,
-    input                  verify_req,
-    input                  respond_req,
-    output                 verify_sent,
-    output                 respond_sent,
-    input                  link,
-    input                  tx_en,
-    output [         63:0] m_tx_data,
-    output [          7:0] m_tx_ctrl,
-    input                  m_tx_ready,
-    output                 frame_event,
-    output                 underrun_event,
-    output                 frag_event,
-    output                 drop_event,
-    output                 e_sent,
-    output                 p_sent,
-    output                 e_cut,
-    output                 p_cut,
-    output                 p_held
+    input                   clk,
+    input                   rst,
+    input                   e_valid,
+    input  [ `OL_TXE_W-1:0] e_entry,
+    output                  e_pop,
+    input                   ct_ok,
+    input                   p_valid,
+    input  [ `OL_TXE_W-1:0] p_entry,
+    output                  p_pop,
+    output                  p_split,
+    input                   p_legal,
+    input  [          31:0] p_mcrc,
+    input                   mm_active,
+    input                   mm_hold,
+    input                   verify_req,
+    input                   respond_req,
+    output                  verify_sent,
+    output                  respond_sent,
+    input                   link,
+    input                   tx_en,
+    output [          63:0] m_tx_data,
+    output [           7:0] m_tx_ctrl,
+    input                   m_tx_ready,
+    output                  frame_event,
+    output                  underrun_event,
+    output                  frag_event,
+    output                  drop_event,
+    output                  e_sent,
+    output                  p_sent,
+    output                  e_cut,
+    output                  p_cut,
+    output                  p_held,
+    output [`OL_DONE_W-1:0] e_cells_done,
+    output [`OL_DONE_W-1:0] p_cells_done
 );
 
   localparam [2:0] PH_IDLE = 3'd0;
@@ -669,6 +671,53 @@ module ol_tx_emit (
     carry_reg      <= carry_next;
     tail_bytes_reg <= tail_bytes_next;
   end
+
+  // Cells finished. A word's cell marks are released when the pcs takes the
+  // word that carries its last byte: the loaded word at the next strobe, or,
+  // after a lane 4 start, the next word at the strobe after, because its upper
+  // half goes on in the carry register. Whatever word then stands at the
+  // output holds the carried bytes (data, tail, or error word). A word
+  // drained from a feed is finished at once.
+  localparam DONE_W = `OL_DONE_W;
+
+  wire [1:0] e_cells = e_entry[`OL_TXE_CELLS];
+  wire [1:0] p_cells = p_entry[`OL_TXE_CELLS];
+  wire load_late = high_reg && ((from_express ? e_count : h_count) > 4'd4);
+  wire e_load = load_word && from_express;
+  wire p_load = load_word && from_preempt;
+  wire [1:0] e_load_now = (e_load && !load_late) ? e_cells : 2'd0;
+  wire [1:0] e_load_late = (e_load && load_late) ? e_cells : 2'd0;
+  wire [1:0] p_load_now = (p_load && !load_late) ? p_cells : 2'd0;
+  wire [1:0] p_load_late = (p_load && load_late) ? p_cells : 2'd0;
+  wire [1:0] e_drop = (e_drain_reg && e_valid) ? e_cells : 2'd0;
+  wire [1:0] p_drop = (p_drain_reg && p_valid) ? p_cells : 2'd0;
+
+  reg [DONE_W-1:0] e_now_reg;
+  reg [DONE_W-1:0] p_now_reg;
+  reg [1:0] e_later_reg;
+  reg [1:0] p_later_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e_now_reg   <= {DONE_W{1'b0}};
+      p_now_reg   <= {DONE_W{1'b0}};
+      e_later_reg <= 2'd0;
+      p_later_reg <= 2'd0;
+    end else if (m_tx_ready) begin
+      e_now_reg   <= {{(DONE_W - 2) {1'b0}}, e_later_reg} + {{(DONE_W - 2) {1'b0}}, e_load_now};
+      p_now_reg   <= {{(DONE_W - 2) {1'b0}}, p_later_reg} + {{(DONE_W - 2) {1'b0}}, p_load_now};
+      e_later_reg <= e_load_late;
+      p_later_reg <= p_load_late;
+    end else begin
+      e_now_reg   <= e_now_reg + {{(DONE_W - 2) {1'b0}}, e_load_now};
+      p_now_reg   <= p_now_reg + {{(DONE_W - 2) {1'b0}}, p_load_now};
+      e_later_reg <= e_later_reg + e_load_late;
+      p_later_reg <= p_later_reg + p_load_late;
+    end
+  end
+
+  assign e_cells_done = (m_tx_ready ? e_now_reg : {DONE_W{1'b0}}) + {{(DONE_W - 2) {1'b0}}, e_drop};
+  assign p_cells_done = (m_tx_ready ? p_now_reg : {DONE_W{1'b0}}) + {{(DONE_W - 2) {1'b0}}, p_drop};
 
   assign e_pop = (emit_pop && from_express) || (e_drain_reg && e_valid);
   assign p_pop = (emit_pop && from_preempt) || (p_drain_reg && p_valid);

@@ -8,6 +8,7 @@ module ol_tx_feed #(
     input                  rst,
     input                  s_rd_valid,
     input  [ `OL_DW_W-1:0] s_rd,
+    input  [          1:0] s_rd_cells,
     input                  s_rd_ct,
     input  [  LEVEL_W-1:0] s_rd_level,
     input                  s_rd_soon,
@@ -37,6 +38,7 @@ module ol_tx_feed #(
   reg stage_last_reg;
   reg stage_bad_reg;
   reg stage_ct_reg;
+  reg [1:0] stage_cells_reg;
   reg [`OL_LEN_W-1:0] stage_base_reg;
 
   // padding state
@@ -132,6 +134,7 @@ module ol_tx_feed #(
       stage_last_reg  <= (word_index_reg == LAST_MIN_WORD);
       stage_bad_reg   <= pad_bad_reg;
       stage_ct_reg    <= 1'b0;
+      stage_cells_reg <= 2'd0;
       stage_base_reg  <= stage_offset;
     end else if (take_word) begin
       stage_data_reg  <= in_masked;
@@ -140,6 +143,7 @@ module ol_tx_feed #(
       stage_last_reg  <= in_end && !in_short;
       stage_bad_reg   <= in_bad && !in_short;
       stage_ct_reg    <= s_rd_ct;
+      stage_cells_reg <= s_rd_cells;
       stage_base_reg  <= in_start ? {`OL_LEN_W{1'b0}} : stage_offset;
     end
   end
@@ -173,6 +177,7 @@ module ol_tx_feed #(
     stage_entry[`OL_TXE_CT]    = stage_ct_reg;
     stage_entry[`OL_TXE_CRC]   = crc_out;
     stage_entry[`OL_TXE_OFF]   = stage_offset;
+    stage_entry[`OL_TXE_CELLS] = stage_cells_reg;
   end
 
   ol_fifo #(

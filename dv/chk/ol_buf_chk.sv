@@ -38,7 +38,10 @@ module ol_buf_chk (
     input [                         3:0] ready_count,
     input [             2*`OL_PORTS-1:0] done_valid,
     input [             2*`OL_PORTS-1:0] done_grant,
-    input [           2*`OL_PORTS*2-1:0] cell_leave,
+    input [             2*`OL_PORTS-1:0] cell_drained,
+    input [             2*`OL_PORTS-1:0] m_rd_cell,
+    input [  2*`OL_PORTS*`OL_DONE_W-1:0] cell_done,
+    input [  2*`OL_PORTS*`OL_DONE_W-1:0] cell_done_reg,
     input                                s_ans_valid,
     input [               `OL_ANS_W-1:0] s_ans,
     input [                 `OL_CTXS-1:0] drain_req,
@@ -55,6 +58,7 @@ module ol_buf_chk (
   localparam CTXS = `OL_CTXS;
   localparam FIFO_DEPTH = 16;
   localparam MAX_OPEN_FRAMES = 4;
+  localparam DONE_W = `OL_DONE_W;
 
   // one access a cycle, writes in even and reads in odd cycles of the wheel
   a_access_kind :
@@ -152,24 +156,82 @@ module ol_buf_chk (
   a_done_grant_bound :
   assert property (@(posedge clk) disable iff (rst) done_overdue == '0);
 
-  // Port occupancy stays in range and returns to zero with the buffer and
-  // the prefetch fifos empty. A cell read ahead stays counted after it is
-  // freed, until its last word leaves the fifo.
+  // Port occupancy stays in range and returns to zero with the buffer, the
+  // prefetch fifos and the transmitters empty. A cell read ahead stays
+  // counted after it is freed, until the transmitter has finished the word
+  // that carries its mark.
   localparam IDLE_SETTLE = 8;
   integer idle_cycles;
 
+  // cell marks handed to each transmitter and not yet returned as finished
+  integer out_marks[CHANNELS];
+  bit marks_out;
+
   always @(posedge clk) begin
-    if (rst || !init_done || free_cells != CELLS || occupancy != '0) idle_cycles <= 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (rst) out_marks[ch] <= 0;
+      else out_marks[ch] <= out_marks[ch] + int'(m_rd_valid[ch] && m_rd_ready[ch] && m_rd_cell[ch]) -
+          int'(cell_done[ch*DONE_W+:DONE_W]);
+    end
+  end
+
+  always_comb begin
+    marks_out = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) if (out_marks[ch] != 0) marks_out = 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst || !init_done || free_cells != CELLS || occupancy != '0 || marks_out ||
+        cell_done != '0 || cell_done_reg != '0)
+      idle_cycles <= 0;
     else if (idle_cycles < IDLE_SETTLE) idle_cycles <= idle_cycles + 1;
   end
 
-  // cells that each channel has handed to the read counts and not yet let go
+  // At the end of a test with the buffer and the prefetch fifos empty, every
+  // mark has come back finished and every port count is back to zero.
+  final begin
+    if (init_done && free_cells == CELLS && occupancy == '0) begin
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        a_marks_back_at_end :
+        assert (out_marks[ch] == 0)
+        else $error("ol_buf: channel %0d ends with %0d cell marks not finished", ch, out_marks[ch]);
+      end
+      for (int p = 0; p < `OL_PORTS; p++) begin
+        a_port_cells_zero_at_end :
+        assert (port_cells[p*`OL_CELL_CNT_W+:`OL_CELL_CNT_W] == '0)
+        else $error("ol_buf: port %0d ends with %0d cells in use", p,
+                    port_cells[p*`OL_CELL_CNT_W+:`OL_CELL_CNT_W]);
+      end
+    end
+  end
+
+  // a transmitter finishes only cells whose marks it was given
+  genvar mc;
+  generate
+    for (mc = 0; mc < CHANNELS; mc = mc + 1) begin : g_marks
+      a_done_after_mark :
+      assert property (@(posedge clk) disable iff (rst)
+          out_marks[mc] >= int'(cell_done[mc*DONE_W+:DONE_W]));
+    end
+  endgenerate
+
+  // cells leaving each channel's count, drained or finished by the transmitter
+  int leave[CHANNELS];
+
+  always_comb begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      leave[ch] = int'(cell_drained[ch]) + int'(cell_done_reg[ch*DONE_W+:DONE_W]);
+    end
+  end
+
+  // Cells that each channel has handed to the read counts and not yet let
+  // go. A cut-through copy can let a cell go just before it hands it on.
   integer held[CHANNELS];
 
   always @(posedge clk) begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
       if (rst) held[ch] <= 0;
-      else held[ch] <= held[ch] + int'(done_grant[ch]) - int'(cell_leave[ch*2+:2]);
+      else held[ch] <= held[ch] + int'(done_grant[ch]) - leave[ch];
     end
   end
 
@@ -231,10 +293,17 @@ module ol_buf_chk (
   generate
     for (e = 0; e < `OL_PORTS; e = e + 1) begin : g_port
       wire [`OL_CELL_CNT_W-1:0] cells = port_cells[e*`OL_CELL_CNT_W+:`OL_CELL_CNT_W];
-      wire [2:0] leaving = {1'b0, cell_leave[e*4+:2]} + {1'b0, cell_leave[e*4+2+:2]};
+      int leaving;
+      int finishing;
+
+      always_comb begin
+        leaving = leave[2*e] + leave[2*e+1];
+        finishing = out_marks[2*e] + out_marks[2*e+1] + int'(cell_done_reg[2*e*DONE_W+:DONE_W]) +
+            int'(cell_done_reg[(2*e+1)*DONE_W+:DONE_W]);
+      end
 
       a_port_cells_not_negative :
-      assert property (@(posedge clk) disable iff (rst) cells >= leaving);
+      assert property (@(posedge clk) disable iff (rst) int'(cells) >= leaving);
 
       // Never above the cells in use, the cells freed while their words wait
       // in the port's fifos, and the head cells of answered copies not yet
@@ -243,12 +312,14 @@ module ol_buf_chk (
       assert property (@(posedge clk) disable iff (rst)
           int'(cells) <= used_count + held[2*e] + held[2*e+1] + unheaded[e]);
 
-      // A cell stays counted while its last word waits in a prefetch fifo,
-      // so a stopped transmitter's prefetch is counted until it is sent.
+      // A cell stays counted while the word carrying its mark waits in a
+      // prefetch fifo or in the transmitter, and until the finished report has
+      // reached the count, so a stopped or held transmitter's words are
+      // counted until they are sent or dropped.
       a_port_cells_waiting :
       assert property (@(posedge clk) disable iff (rst)
-          int'(cells) + early_owed[e] >=
-          g_rd[2*e].u_rd.u_ol_buf_rd_chk.waiting + g_rd[2*e+1].u_rd.u_ol_buf_rd_chk.waiting);
+          int'(cells) + early_owed[e] >= g_rd[2*e].u_rd.u_ol_buf_rd_chk.waiting +
+          g_rd[2*e+1].u_rd.u_ol_buf_rd_chk.waiting + finishing);
 
       a_port_cells_range :
       assert property (@(posedge clk) disable iff (rst)

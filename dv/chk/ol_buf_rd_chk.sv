@@ -28,10 +28,10 @@ module ol_buf_rd_chk (
     input [`OL_DESC_W-1:0] m_rd_desc,
     input [           4:0] m_rd_level,
     input                  cell_ended,
-    input [           1:0] cell_leave,
-    input                  mark_prev,
-    input                  prev_end,
-    input [          15:0] cell_end,
+    input                  cell_drained,
+    input                  m_rd_cell,
+    input [          15:0] cell_mark,
+    input                  returns_busy,
     input [           3:0] rd_ptr,
     input [           4:0] level,
     input                  pop,
@@ -84,21 +84,27 @@ module ol_buf_rd_chk (
   a_desc_count :
   assert property (@(posedge clk) disable iff (rst) desc_count_reg <= DESC_DEPTH);
 
-  // A cell leaves the port's count only after the engine has ended it, and
-  // at most the fifo's words, the returns in flight and the two leaving
-  // remain ended and counted.
+  // Every cell the engine ends gives exactly one mark on the read channel, or
+  // leaves at once when its frame is drained. The eighth word of a cell can
+  // leave with its mark before a cut-through engine learns that the cell is
+  // complete, so the count of ended cells not yet marked may be one short.
   integer ended;
+  wire mark_pop = pop && m_rd_cell;
 
   always @(posedge clk) begin
     if (rst) ended <= 0;
-    else ended <= ended + int'(cell_ended) - int'(cell_leave);
+    else ended <= ended + int'(cell_ended) - int'(cell_drained) - int'(mark_pop);
   end
 
-  a_leave_after_end :
-  assert property (@(posedge clk) disable iff (rst) ended >= 0);
+  a_mark_after_end :
+  assert property (@(posedge clk) disable iff (rst) ended >= -1);
 
   a_ended_bound :
   assert property (@(posedge clk) disable iff (rst) ended <= 16 + 4 + 2);
+
+  a_marks_conserved :
+  assert property (@(posedge clk) disable iff (rst)
+      !busy_reg && level == 5'd0 && !returns_busy && !cell_drained |-> ended == 0);
 
   // cells whose last word waits in the fifo, which the port must still count
   int waiting;
@@ -106,12 +112,31 @@ module ol_buf_rd_chk (
   always_comb begin
     waiting = 0;
     for (int i = 0; i < 16; i++) begin
-      if (i < level && cell_end[4'(rd_ptr + i)]) waiting++;
+      if (i < level && cell_mark[4'(rd_ptr + i)]) waiting++;
     end
   end
 
   a_waiting_ended :
-  assert property (@(posedge clk) disable iff (rst) waiting <= ended);
+  assert property (@(posedge clk) disable iff (rst) waiting <= ended + 1);
+
+  a_head_mark :
+  assert property (@(posedge clk) disable iff (rst) m_rd_valid |-> m_rd_cell == cell_mark[rd_ptr]);
+
+  // The mark sits on the eighth word of each cell of 64 bytes and on the
+  // frame's end word, apart from an empty end word that follows a full cell.
+  int word_index;
+
+  always @(posedge clk) begin
+    if (rst) word_index <= 0;
+    else if (pop) word_index <= m_rd[`OL_DW_END] ? 0 : word_index + 1;
+  end
+
+  wire [31:0] index_now = m_rd[`OL_DW_START] ? 0 : word_index;
+  wire late_empty = m_rd[`OL_DW_CNT] == 4'd0 && index_now % 8 == 0 && index_now != 0;
+  wire mark_expected = (index_now % 8 == 7) || (m_rd[`OL_DW_END] && !late_empty);
+
+  a_mark_rule :
+  assert property (@(posedge clk) disable iff (rst) m_rd_valid |-> m_rd_cell == mark_expected);
 
   // An express frame counts as on the line only once it has given more words
   // than the transmitter holds ahead of the line, one more after an r-tag
@@ -133,10 +158,6 @@ module ol_buf_rd_chk (
   a_on_line_after_ahead :
   assert property (@(posedge clk) disable iff (rst) on_line == (in_frame && given > TX_AHEAD +
       int'(m_rd_desc[`OL_DESC_RTAG_OP] == `OL_RTAG_REMOVE)));
-
-  // a cell that ends with no new words marks a word of its own
-  a_mark_prev_unmarked :
-  assert property (@(posedge clk) disable iff (rst) mark_prev |-> !prev_end);
 
   a_done_count :
   assert property (@(posedge clk) disable iff (rst) done_count_reg <= DONE_DEPTH);

@@ -1,3 +1,5 @@
+`include "ol_defs.vh"
+
 bind ol_csr ol_csr_chk u_ol_csr_chk (
     .clk             (clk),
     .rst             (rst),
@@ -95,4 +97,16 @@ bind ol_csr_bytes ol_csr_bytes_chk u_ol_csr_bytes_chk (
     .carry (carry_reg),
     .hi    (hi_reg),
     .hi_now(hi_now)
+);
+
+bind ol_csr_host_out ol_csr_host_cells_chk u_ol_csr_host_cells_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .take     (take),
+    .in_mark  (in_mark),
+    .cell_done(cell_done[`OL_DONE_W-1:0]),
+    .hold_mark(hold_mark_reg),
+    .out_level(u_out.level_reg),
+    .out_read (u_out.read_ptr_reg),
+    .out_marks({u_out.mem[1][OUT_W-1-:2], u_out.mem[0][OUT_W-1-:2]})
 );

@@ -27,6 +27,11 @@ module ol_frer_rtag_chk (
   a_no_take_while_draining :
   assert property (@(posedge clk) disable iff (rst) drain |-> !s_ready);
 
+  // an end word held back always leaves a drain word, which also carries its cell mark
+  a_held_end_drains :
+  assert property (@(posedge clk) disable iff (rst)
+      s_ready && !m_valid && s_word[`OL_DW_END] |=> drain);
+
   // frames start at the first word only
   a_start_first :
   assert property (@(posedge clk) disable iff (rst)

@@ -64,3 +64,46 @@ bind ol_tx ol_tx_charge_chk u_ol_tx_charge_chk (
     .queue_room (queue_room),
     .owed       ({g_charge[1].owed_reg, g_charge[0].owed_reg})
 );
+
+bind ol_tx ol_tx_cells_chk #(
+    .EXPRESS_DEPTH(EXPRESS_DEPTH),
+    .PREEMPT_DEPTH(PREEMPT_DEPTH)
+) u_ol_tx_cells_chk (
+    .clk(clk),
+    .rst(rst),
+    .m_tx_ready(m_tx_ready),
+    .rd_take(rd_take),
+    .s_rd_cell(s_rd_cell),
+    .cell_done(cell_done),
+    .carry_mark({u_prtag.carry_mark_reg, u_rtag.carry_mark_reg}),
+    .stage_valid({u_pfeed.stage_valid_reg, u_feed.stage_valid_reg}),
+    .stage_cells({u_pfeed.stage_cells_reg, u_feed.stage_cells_reg}),
+    .slice_valid({u_pfeed.out_valid_reg, u_feed.out_valid_reg}),
+    .slice_cells({u_pfeed.out_entry_reg[`OL_TXE_CELLS], u_feed.out_entry_reg[`OL_TXE_CELLS]}),
+    .e_fifo_level(u_feed.u_words.level_reg),
+    .e_fifo_read(u_feed.u_words.read_ptr_reg),
+    .e_fifo_cells({
+      u_feed.u_words.mem[3][`OL_TXE_CELLS],
+      u_feed.u_words.mem[2][`OL_TXE_CELLS],
+      u_feed.u_words.mem[1][`OL_TXE_CELLS],
+      u_feed.u_words.mem[0][`OL_TXE_CELLS]
+    }),
+    .p_fifo_level(u_pfeed.u_words.level_reg),
+    .p_fifo_read(u_pfeed.u_words.read_ptr_reg),
+    .p_fifo_cells({
+      u_pfeed.u_words.mem[7][`OL_TXE_CELLS],
+      u_pfeed.u_words.mem[6][`OL_TXE_CELLS],
+      u_pfeed.u_words.mem[5][`OL_TXE_CELLS],
+      u_pfeed.u_words.mem[4][`OL_TXE_CELLS],
+      u_pfeed.u_words.mem[3][`OL_TXE_CELLS],
+      u_pfeed.u_words.mem[2][`OL_TXE_CELLS],
+      u_pfeed.u_words.mem[1][`OL_TXE_CELLS],
+      u_pfeed.u_words.mem[0][`OL_TXE_CELLS]
+    }),
+    .e_now(u_emit.e_now_reg),
+    .p_now(u_emit.p_now_reg),
+    .e_later(u_emit.e_later_reg),
+    .p_later(u_emit.p_later_reg),
+    .e_drop(u_emit.e_drop),
+    .p_drop(u_emit.p_drop)
+);

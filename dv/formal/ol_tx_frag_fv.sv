@@ -123,7 +123,9 @@ module ol_tx_frag_fv #(
       .p_sent        (p_sent),
       .e_cut         (),
       .p_cut         (),
-      .p_held        ()
+      .p_held        (),
+      .e_cells_done  (),
+      .p_cells_done  ()
   );
 
   // reset in the first cycle

@@ -364,7 +364,11 @@
 `define OL_TXE_CT 71
 `define OL_TXE_CRC 103:72
 `define OL_TXE_OFF 117:104
-`define OL_TXE_W 118
+`define OL_TXE_CELLS 119:118
+`define OL_TXE_W 120
+
+// cells finished by the transmitter of one channel in a cycle, ol_tx to ol_buf
+`define OL_DONE_W 3
 
 // transmit charge report of one channel, ol_tx and the host port to ol_qm
 `define OL_CHG_BUSY 0

@@ -19,6 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_switch.v" -match "*'rd_soon'*"
 // the context bit nor the bad flag of a word
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_csr_host_out.v" -match "*'s_rd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_csr_host_out.v" -match "*'s_rd_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_csr_host_out.v" -match "*'s_rd_cell'*"
 // head, context, fanout, bad flag and source of a descriptor are not read by the transmit
 // unit, nor the length of an express copy, and a preemptable copy is never cut through
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tx.v" -match "*'e_desc'*"

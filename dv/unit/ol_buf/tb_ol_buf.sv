@@ -177,6 +177,8 @@ module tb_ol_buf;
   logic [CHANNELS-1:0] m_rd_ready;
   wire [CNT_W-1:0] free_cells;
   wire [PORTS*CNT_W-1:0] port_cells;
+  wire [CHANNELS-1:0] m_rd_cell;
+  logic [CHANNELS*`OL_DONE_W-1:0] cell_done;
 
   ol_buf dut (
       .clk         (clk),
@@ -200,12 +202,21 @@ module tb_ol_buf;
       .m_rd_desc   (m_rd_desc),
       .m_rd_level  (m_rd_level),
       .m_rd_ready  (m_rd_ready),
+      .m_rd_cell   (m_rd_cell),
+      .cell_done   (cell_done),
       .free_cells  (free_cells),
       .port_cells  (port_cells)
   );
 
   initial clk = 0;
   always #1 clk = ~clk;
+
+  // transmitter model: each marked word is finished a random number of
+  // cycles after it is taken, at most a report's worth a cycle
+  localparam int MARK_DELAY_MAX = 40;
+  localparam int DONE_MAX = (1 << `OL_DONE_W) - 1;
+  longint mark_due[CHANNELS][$];
+  int marks_returned;
 
   // test state
   rng_c plan_rng;
@@ -471,6 +482,16 @@ module tb_ol_buf;
           fail($sformatf("channel %0d frame %0d: start inside the frame after %0d bytes", ch, f.id,
                          read_bytes[ch].size()));
         end
+        // a word that ends a cell of the copy carries its mark back from the transmitter
+        begin
+          int index = read_bytes[ch].size() / 8;
+          bit late_empty = w[`OL_DW_END] && count == 0 && index % 8 == 0 && index > 0;
+          bit mark = (index % 8 == 7) || (w[`OL_DW_END] && !late_empty);
+          if (m_rd_cell[ch] !== mark)
+            fail($sformatf("channel %0d frame %0d: word %0d cell mark %0d, expected %0d", ch, f.id, index,
+                           m_rd_cell[ch], mark));
+          if (m_rd_cell[ch]) mark_due[ch].push_back(cycle + run_rng.range(MARK_DELAY_MAX, 1));
+        end
         for (int b = 0; b < 8 && !read_mismatch[ch]; b++) begin
           int offset = read_bytes[ch].size() + b;
           if ((w[`OL_DW_END] && b >= count) || offset >= f.len) break;
@@ -506,6 +527,18 @@ module tb_ol_buf;
           end
         end
       end
+    end
+  endtask
+
+  task automatic return_cells();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      int count = 0;
+      while (count < DONE_MAX && mark_due[ch].size() != 0 && mark_due[ch][0] <= cycle) begin
+        void'(mark_due[ch].pop_front());
+        count++;
+      end
+      marks_returned += count;
+      cell_done[ch*`OL_DONE_W+:`OL_DONE_W] <= `OL_DONE_W'(count);
     end
   endtask
 
@@ -895,11 +928,13 @@ module tb_ol_buf;
       drive_ready();
       if (paced && feed_model) feed_reads();
       else if (paced) pace_reads();
+      return_cells();
     end else begin
       s_dw_valid <= '0;
       s_ans_valid <= 1'b0;
       s_desc_valid <= '0;
       m_rd_ready <= '0;
+      cell_done <= '0;
     end
   end
 
@@ -910,7 +945,7 @@ module tb_ol_buf;
       if (desc_current[p] != null) return 0;
     end
     for (int ch = 0; ch < CHANNELS; ch++)
-      if (channel_ready[ch].size() != 0 || channel_out[ch].size() != 0) return 0;
+      if (channel_ready[ch].size() != 0 || channel_out[ch].size() != 0 || mark_due[ch].size() != 0) return 0;
     return live.size() == 0;
   endfunction
 
@@ -983,6 +1018,7 @@ module tb_ol_buf;
       channel_out[ch].delete();
       read_in_frame[ch] = 0;
       stray_reported[ch] = 0;
+      mark_due[ch].delete();
     end
     live.delete();
   endtask
@@ -1059,6 +1095,8 @@ module tb_ol_buf;
     s_desc_pch = '0;
     s_desc = '0;
     m_rd_ready = '0;
+    cell_done = '0;
+    marks_returned = 0;
     for (int p = 0; p < PORTS; p++) begin
       rate_acc[p] = plan_rng.range(1023, 0);
       words_since_start[p] = MIN_START_WORDS;
@@ -1234,6 +1272,8 @@ module tb_ol_buf;
     $display("tb_ol_buf: %0d frames, %0d heads, %0d ends, %0d answers, %0d copies read, %0d drained",
              frames_started, heads_seen, ends_seen, answers_sent, copies_read, copies_drained);
     for (int k = 0; k < 10; k++) $display("tb_ol_buf: fanout %0d answered %0d times", k, fanout_seen[k]);
+    $display("tb_ol_buf: %0d cell marks finished", marks_returned);
+    if (marks_returned == 0) fail("no cell mark came back");
     if (errors != 0) $fatal(1, "tb_ol_buf: FAIL, %0d errors", errors);
     $display("tb_ol_buf: PASS");
     $finish;

@@ -49,6 +49,8 @@ module tb_ol_tx;
   logic [`OL_TXEV_W-1:0] tx_event;
   logic [2*`OL_CHG_W-1:0] tx_charge;
   logic [1:0] rd_soon = 2'b00;
+  logic [1:0] s_rd_cell;
+  logic [2*`OL_DONE_W-1:0] cell_done;
 
   // mac merge configuration fields
   logic mm_tx_en = 1'b0;
@@ -92,6 +94,8 @@ module tb_ol_tx;
       .s_rd_level   (s_rd_level),
       .s_rd_soon    (rd_soon),
       .s_rd_ready   (s_rd_ready),
+      .s_rd_cell    (s_rd_cell),
+      .cell_done    (cell_done),
       .cfg_mm       (cfg_mm),
       .mm_verify_rx (mm_verify_rx),
       .mm_respond_rx(mm_respond_rx),
@@ -186,6 +190,25 @@ module tb_ol_tx;
 
   always @(posedge clk) took <= s_rd_valid & s_rd_ready & {2{!rst}};
 
+  // Cell marks, as the buffer sets them: on the eighth word of every 64 bytes
+  // and on the end word, unless that is an empty end word after a full cell.
+  // Every mark handed over must come back finished, and none before it was
+  // handed over.
+  int marks_given[2] = '{0, 0};
+  int marks_done[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        marks_given[ch] += int'(s_rd_valid[ch] && s_rd_ready[ch] && s_rd_cell[ch]);
+        marks_done[ch] += int'(cell_done[`OL_DONE_W*ch+:`OL_DONE_W]);
+        if (marks_done[ch] > marks_given[ch])
+          fail($sformatf("channel %0d: %0d cells finished, only %0d marks given", ch, marks_done[ch],
+                         marks_given[ch]));
+      end
+    end
+  end
+
   // inputs change at the falling edge, away from the sampling edge
   always @(negedge clk) begin
     for (int ch = 0; ch < 2; ch++) begin
@@ -209,6 +232,7 @@ module tb_ol_tx;
     end
     s_rd_valid = '0;
     s_rd = '0;
+    s_rd_cell = '0;
     s_rd_desc = '0;
     s_rd_level = '0;
     for (int ch = 0; ch < 2; ch++) begin
@@ -241,6 +265,8 @@ module tb_ol_tx;
         word[`OL_DW_BAD] = word[`OL_DW_END] && queue_in[ch][0].bad;
         s_rd_valid[ch] = 1'b1;
         s_rd[`OL_DW_W*ch+:`OL_DW_W] = word;
+        s_rd_cell[ch] = (first_word % 8 == 7) ||
+            (word[`OL_DW_END] && !(count == 0 && first_word % 8 == 0 && first_word > 0));
         s_rd_level[LEVEL_W*ch+:LEVEL_W] = (ready_words > 31) ? 5'd31 : ready_words[4:0];
       end
     end
@@ -598,9 +624,14 @@ module tb_ol_tx;
       if (waited > STALL_LIMIT) $fatal(1, "tb_ol_tx: %s stalled", name);
     end
     wait_cycles(20);
+    // the last cells finish when the pcs takes their words, two strobes at most
+    for (int i = 0; i < 80 && marks_done != marks_given; i++) @(posedge clk);
     for (int ch = 0; ch < 2; ch++) begin
       if (charge_expect[ch].size() != 0)
         fail($sformatf("%s: channel %0d has %0d frames read but not charged", name, ch, charge_expect[ch].size()));
+      if (marks_done[ch] != marks_given[ch])
+        fail($sformatf("%s: channel %0d finished %0d cells of %0d marks given", name, ch, marks_done[ch],
+                       marks_given[ch]));
     end
   endtask
 
@@ -1025,6 +1056,8 @@ module tb_ol_tx;
              express_seen, preempt_seen, frag_seen, verify_seen, respond_seen);
     $display("tb_ol_tx: charges done express %0d, preemptable %0d, %0d cycles held", charge_done[0],
              charge_done[1], charge_held_cycles);
+    $display("tb_ol_tx: cells finished express %0d, preemptable %0d", marks_done[0], marks_done[1]);
+    if (marks_done[0] == 0 || marks_done[1] == 0) fail("no cell finished on a channel");
     if (errors != 0) $fatal(1, "tb_ol_tx: FAIL, %0d errors", errors);
     $display("tb_ol_tx: PASS");
     $finish;
