@@ -657,16 +657,25 @@ count reaches ``ol_qm`` two cycles after the decision, so ``ol_qm`` adds the
 copies admitted in the cycle of the compare and the cycle before, and every
 admitted copy is seen by the next decision. Both outcomes of the compare
 are formed ahead and the admission of the current cycle selects one, which
-keeps the adder off the decision path. A cell leaves the count when the
-word that ends it leaves the read engine's prefetch FIFO for the
-transmitter, or when the read engine ends it without words for the FIFO
-(a drained frame). The count falls one cycle after the pop. A cell read
-ahead of a stopped transmitter therefore stays counted, although its read
-count may already have freed it. Words that the transmitter has taken into
-its own feed are no longer counted. The express feed holds fewer words than
-a cell, but the preemptable feed holds ten, so a stopped port leaves at most
-one cell of its preemptable channel uncounted. The cell reserve compares the
+keeps the adder off the decision path. The cell reserve compares the
 buffer's free cells, which fall only when a cell is taken.
+
+A cell stays counted until its port has sent or dropped the word that ends
+it. The read engine marks that word on the read channel (``m_rd_cell``).
+It is the eighth word of every cell and the frame's end word, unless the end
+word is an empty one after a full cell. The mark is set as the word enters
+the prefetch FIFO, so the eighth word of a cut-through cell carries it
+before the engine knows that the cell is complete. A drained frame gives
+the FIFO no words, and each of its cells leaves the count when the read
+engine ends it. Every other cell leaves when its port's transmitter reports
+the mark finished (``cell_done``, the cells finished on a channel in the
+cycle). The report is registered in the transmitter and again where it
+enters ``ol_buf``, and the count falls one cycle later, three cycles after
+the word was sent or dropped. Words held by a stopped or held transmitter
+therefore keep their cells counted, although the read counts may already
+have freed them. The host port finishes a cell when the beat that carries
+its mark is taken on ``m_axis``, or at once for an empty end word that its
+deframer drops.
 
 The link state of the egress ports (``link_map``) is registered where it
 enters ``ol_qm``, so admission and dequeue see a link change one cycle
@@ -955,7 +964,8 @@ A feed (``ol_tx_feed``) takes one word a cycle from its channel, masks the
 bytes past the end, pads frames shorter than 60 data bytes with zeros and
 runs the FCS. Each prepared word (fields ``OL_TXE_*``) carries its data,
 byte count, first, last and bad flags, the cut-through flag, the FCS
-register after the word and the frame byte offset after it. Words wait in a
+register after the word, the frame byte offset after it and the number of
+cells that it ends. Words wait in a
 FIFO (four deep on the express channel, eight on the preemptable one) and
 then in an output register, which is refilled only when it is empty, one
 cycle after a pop, so the emitter's pop never drives the FIFO read mux or
@@ -1108,6 +1118,20 @@ frame started on the buffer's promise can end before its first word is read,
 and its queue is then taken from the descriptor at the channel head, while
 its first word, read later to be drained, adds no entry. The mCRC and the
 preamble of a continuation are not counted.
+
+The cell marks of the read channel go through the R-TAG editor and the
+feed with their words. When the editor moves the last byte of a marked word
+into its carry register, the mark moves to the next output word, which
+always takes the whole carry (the next edited word, or the drain word after
+an end word). An output word can therefore end two cells. The emitter
+finishes a mark when the PCS takes the word that holds the cell's last
+byte. That is the word loaded for the next strobe, or, after a lane 4
+start, the word at the strobe after, because the upper half of each word
+goes on in the carry register. A word drained from a feed (the rest of a
+frame ended early, or a held frame dropped) is finished at once. A channel
+finishes at most three cells at a strobe and two in a drained word, and
+``cell_done`` (``OL_DONE_W`` bits a channel) is registered one cycle behind
+the emitter.
 
 Registers and counters
 ----------------------
