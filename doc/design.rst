@@ -1401,10 +1401,10 @@ still be forwarded later. When the next frame of the held frame's port, in
 either context, is decided before the verdict, the held frame is dropped
 and counted as discarded, and its request is sent ahead of that frame's.
 Requests of one port therefore leave in header order, and a port holds at
-most one frame. The park registers are kept per context, and a frame
-operation finds the held frame of its port in the park flags of both
-contexts of the port. These are registers, so the decision path is not
-lengthened.
+most one frame. The park registers are kept per context. The select stage
+registers the other context of a frame's port beside the operation's own
+context, so the decide stage finds the port's held frame from registers
+alone, and its decision path is not lengthened.
 ``ol_qm`` sees only a forwarding request that arrives later than usual, and
 ``ol_buf`` keeps the held frame's cells as it does for any frame that has no
 answer yet, so no other unit changes. A held frame gives up cut-through while

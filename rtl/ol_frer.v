@@ -265,6 +265,7 @@ module ol_frer (
   reg [STREAM_W-1:0] d_stream_reg;
   reg [CTX_W-1:0] d_ctx_reg;
   reg [CTXS-1:0] d_ctx_pick_reg;
+  reg [CTXS-1:0] d_other_pick_reg;
   reg [1:0] d_slot_reg;
   reg d_bad_reg;
   reg d_rcv_reg;
@@ -341,6 +342,10 @@ module ol_frer (
 
   wire [CTX_W-1:0] sel_ctx = context_of(sel_end ? endq[4:0] : a_ctx);
 
+  // the other context of the joined frame's port, none for the host
+  wire [CTX_W-1:0] a_port_ctx = context_of(a_ctx);
+  wire [CTX_W-1:0] a_other_ctx = {a_port_ctx[CTX_W-1:1], !a_port_ctx[0]};
+
   // The next join-stage frame follows the selected frame in its context.
   // Taken here, so that its record position is known without the decide
   // stage's context compare.
@@ -363,7 +368,8 @@ module ol_frer (
       d_stream_reg <= sel_stream;
       d_ctx_reg <= sel_end ? endq[4:0] : a_ctx;
       for (i = 0; i < CTXS; i = i + 1) begin
-        d_ctx_pick_reg[i] <= sel_ctx == i[CTX_W-1:0];
+        d_ctx_pick_reg[i]   <= sel_ctx == i[CTX_W-1:0];
+        d_other_pick_reg[i] <= sel_frame && a_other_ctx == i[CTX_W-1:0];
       end
       d_slot_reg <= endq[6:5];
       d_bad_reg <= endq[15];
@@ -433,6 +439,7 @@ module ol_frer (
       .op_stream         (d_stream_reg),
       .op_ctx            (d_ctx_reg),
       .op_ctx_pick       (d_ctx_pick_reg),
+      .op_other_pick     (d_other_pick_reg),
       .op_slot           (d_slot_reg),
       .op_bad            (d_bad_reg),
       .op_rcv            (d_rcv_reg),

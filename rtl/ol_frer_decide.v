@@ -13,6 +13,7 @@ module ol_frer_decide (
     input  wire [`OL_STREAM_W-1:0] op_stream,
     input  wire [   `OL_CTX_W-1:0] op_ctx,
     input  wire [    `OL_CTXS-1:0] op_ctx_pick,
+    input  wire [    `OL_CTXS-1:0] op_other_pick,
     input  wire [             1:0] op_slot,
     input  wire                    op_bad,
     input  wire                    op_rcv,
@@ -298,24 +299,20 @@ module ol_frer_decide (
   wire [1:0] frame_kind = hold ? KIND_HELD : frame_pass ? KIND_PASSED : KIND_NONE;
 
   // held frames by port
-  // A frame operation takes the held frame of either context of its port, an
-  // end operation only that of its own context. Both come from registers, and
-  // a port never holds two frames.
+  // A frame operation takes the held frame of either context of its port
+  // (op_other_pick names the other one), an end operation only that of its
+  // own context. The picks are registers, and a port never holds two frames.
   integer member;
   reg [CTXS-1:0] parked;
-  reg [CTXS-1:0] op_port_pick;
-  reg [CTXS-1:0] park_pick;
 
   always @(*) begin
     for (member = 0; member < CTXS; member = member + 1) begin
       parked[member] = park_valid[member];
     end
-    op_port_pick[HOST_CTX] = op_ctx_pick[HOST_CTX];
-    for (member = 0; member < HOST_CTX; member = member + 1) begin
-      op_port_pick[member] = op_ctx_pick[member] | op_ctx_pick[member^1];
-    end
-    park_pick = parked & (frame_op ? op_port_pick : op_ctx_pick);
   end
+
+  wire [CTXS-1:0] op_port_pick = op_ctx_pick | op_other_pick;
+  wire [CTXS-1:0] park_pick = parked & op_port_pick;
 
   // the held frame that the operation takes
   integer held;
