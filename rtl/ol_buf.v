@@ -74,6 +74,8 @@ module ol_buf (
   wire [              CTXS-1:0] ctx_ans;
   wire [              CTXS-1:0] cand_any;
   wire [              CTXS-1:0] cand_close;
+  wire [              CTXS-1:0] cand_first;
+  wire [              CTXS-1:0] cand_behind;
   wire [              CTXS-1:0] cand_complete;
   wire [              CTXS-1:0] cand_final;
   wire [              CTXS-1:0] cand_need_head;
@@ -132,6 +134,18 @@ module ol_buf (
 
       assign ctx_ans[c]   = s_ans_valid && (s_ans[`OL_ANS_CTX] == c);
 
+      // an express context follows the ends and closes of its port's preemptable one
+      wire pre_end;
+      wire pre_close;
+
+      if (c % 2 == 0 && c != `OL_HOST_CTX) begin : g_express
+        assign pre_end   = s_dw_valid[PORT] && word[`OL_DW_PCTX] && word[`OL_DW_END];
+        assign pre_close = ack_valid[c+1] && ack_pop && cand_final[c+1];
+      end else begin : g_other
+        assign pre_end   = 1'b0;
+        assign pre_close = 1'b0;
+      end
+
       ol_buf_ctx #(
           .CTX(c)
       ) u_ctx (
@@ -142,8 +156,12 @@ module ol_buf (
           .s_ans_valid   (ctx_ans[c]),
           .s_ans_zero    (s_ans[`OL_ANS_FANOUT] == {`OL_FANOUT_W{1'b0}}),
           .s_ans_map     (s_ans[`OL_ANS_MAP]),
+          .pre_end       (pre_end),
+          .pre_close     (pre_close),
           .cand_any      (cand_any[c]),
           .cand_close    (cand_close[c]),
+          .cand_first    (cand_first[c]),
+          .cand_behind   (cand_behind[c]),
           .cand_complete (cand_complete[c]),
           .cand_final    (cand_final[c]),
           .cand_need_head(cand_need_head[c]),
@@ -202,6 +220,8 @@ module ol_buf (
       .next_hot      (next_hot),
       .cand_any      (cand_any),
       .cand_close    (cand_close),
+      .cand_first    (cand_first),
+      .cand_behind   (cand_behind),
       .cand_complete (cand_complete),
       .cand_final    (cand_final),
       .cand_need_head(cand_need_head),

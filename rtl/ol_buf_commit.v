@@ -8,6 +8,8 @@ module ol_buf_commit (
     input      [               `OL_PORTS-1:0] next_hot,
     input      [                `OL_CTXS-1:0] cand_any,
     input      [                `OL_CTXS-1:0] cand_close,
+    input      [                `OL_CTXS-1:0] cand_first,
+    input      [                `OL_CTXS-1:0] cand_behind,
     input      [                `OL_CTXS-1:0] cand_complete,
     input      [                `OL_CTXS-1:0] cand_final,
     input      [                `OL_CTXS-1:0] cand_need_head,
@@ -156,21 +158,24 @@ module ol_buf_commit (
   endgenerate
 
   // order at a write slot: closeable express, closeable preemptable, open
-  // express, open preemptable
-  wire express_close = |(cand_any & cand_close & express_hot);
+  // express, open preemptable; the final cell of an express frame behind an
+  // ended preemptable frame counts as open
+  wire express_close = |(cand_any & cand_first & express_hot);
   wire preempt_close = |(cand_any & cand_close & preempt_hot);
   wire express_any = |(cand_any & express_hot);
   wire preempt_any = |(cand_any & preempt_hot);
   wire spare_express = |(cand_any & cand_close & spare_express_hot);
+  wire spare_express_first = |(cand_any & cand_first & spare_express_hot);
   wire spare_preempt = |(cand_any & cand_close & spare_preempt_hot);
   wire own_any = express_any || preempt_any;
   wire spare = spare_valid_reg && !own_any && (spare_express || spare_preempt);
   wire pick_valid = decide_write && (own_any || spare);
   wire pick_express = express_close || (express_any && !preempt_close);
+  wire spare_pick_express = spare_express_first || !spare_preempt;
   wire [`OL_CTX_W-1:0] own_pick = pick_express ? express_ctx : preempt_ctx;
   wire [CTXS-1:0] own_hot = pick_express ? express_hot : preempt_hot;
-  wire [`OL_CTX_W-1:0] spare_pick = spare_express ? spare_express_ctx : spare_preempt_ctx;
-  wire [CTXS-1:0] spare_pick_hot = spare_express ? spare_express_hot : spare_preempt_hot;
+  wire [`OL_CTX_W-1:0] spare_pick = spare_pick_express ? spare_express_ctx : spare_preempt_ctx;
+  wire [CTXS-1:0] spare_pick_hot = spare_pick_express ? spare_express_hot : spare_preempt_hot;
   wire [`OL_CTX_W-1:0] pick = spare ? spare_pick : own_pick;
   wire [CTXS-1:0] pick_hot = spare ? spare_pick_hot : own_hot;
 
@@ -205,6 +210,7 @@ module ol_buf_commit (
   wire x_ok = |(cand_ok & pick_hot);
   wire x_trunc = |(cand_trunc & pick_hot);
   wire x_bad = |(cand_bad & pick_hot);
+  wire x_behind = |(cand_behind & pick_hot);
 
   // Head cells ahead of the first commit. In the cycles between write decisions, one frame
   // whose first cell is open and unanswered gets its head cell and head record, so that queue
@@ -225,6 +231,7 @@ module ol_buf_commit (
       ~acked_reg & ~after_ctx;
   wire alloc_act = phase && avail_spare && (|alloc_req);
   wire [CTXS-1:0] alloc_hot = alloc_req & ~(alloc_req - 1'b1);
+  wire alloc_behind = |(alloc_hot & cand_behind);
   reg [`OL_CTX_W-1:0] alloc_ctx;
 
   always @(*) begin
@@ -333,6 +340,7 @@ module ol_buf_commit (
   reg                 m_head_rec_reg;
   reg                 m_end_rec_reg;
   reg [`OL_LEN_W-1:0] m_len_reg;
+  reg                 m_behind_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -356,6 +364,7 @@ module ol_buf_commit (
     m_complete_reg <= ack_next;
     m_next_reg <= ack_next ? do_next : {CELL_W{1'b0}};
     m_len_reg <= x_len;
+    m_behind_reg <= x_behind;
     inc_map <= x_map;
   end
 
@@ -403,6 +412,7 @@ module ol_buf_commit (
   reg [   CELL_W-1:0] w_head_reg;
   reg                 w_bad_reg;
   reg [`OL_LEN_W-1:0] w_len_reg;
+  reg                 w_behind_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -417,14 +427,16 @@ module ol_buf_commit (
       m_end_valid <= w_end_rec_reg;
     end
     if (phase) begin
-      w_ctx_reg  <= m_ctx_reg;
+      w_ctx_reg <= m_ctx_reg;
       w_cell_reg <= m_cell_reg;
       w_head_reg <= m_head_reg;
-      w_bad_reg  <= m_bad_reg;
-      w_len_reg  <= m_len_reg;
+      w_bad_reg <= m_bad_reg;
+      w_len_reg <= m_len_reg;
+      w_behind_reg <= m_behind_reg;
     end
-    m_head <= alloc_act ? {avail_cell0, alloc_ctx} : {w_cell_reg, w_ctx_reg};
-    m_end  <= {w_len_reg, w_bad_reg, w_head_reg, w_ctx_reg};
+    m_head <= alloc_act ? {alloc_behind, avail_cell0, alloc_ctx} :
+        {w_behind_reg, w_cell_reg, w_ctx_reg};
+    m_end <= {w_len_reg, w_bad_reg, w_head_reg, w_ctx_reg};
   end
 
 endmodule

@@ -10,8 +10,12 @@ module ol_buf_ctx #(
     input                          s_ans_valid,
     input                          s_ans_zero,
     input      [    `OL_PORTS-1:0] s_ans_map,
+    input                          pre_end,
+    input                          pre_close,
     output reg                     cand_any,
     output reg                     cand_close,
+    output reg                     cand_first,
+    output reg                     cand_behind,
     output reg                     cand_complete,
     output reg                     cand_final,
     output reg                     cand_need_head,
@@ -57,6 +61,7 @@ module ol_buf_ctx #(
   localparam ANS_DEPTH = 4;
   localparam COUNT_W = `OL_COUNT_W;
   localparam [6:0] CELL_FULL = 7'd64;
+  localparam EXPRESS_LINE = (CTX % 2 == 0) && (CTX != `OL_HOST_CTX);
 
   // A cut-through reader presents the start word of the frame in reception
   // no earlier than START_AGE cycles after it arrived, which covers the
@@ -165,10 +170,34 @@ module ol_buf_ctx #(
   wire drop = ans_zero || trunc_reg;
   wire closeable = is_final || is_complete;
 
+  // An express frame that starts while a preemptable frame of its port has
+  // ended and not had its final cell decided is behind that frame, and its
+  // final cell yields to the preemptable closeable cells. Each staged cell
+  // keeps the preemptable end count at its frame's start as its target.
+  reg [2:0] pre_ended_reg;
+  reg [2:0] pre_closed_reg;
+  reg [STAGES-1:0] behind_reg;
+  reg [2:0] target_reg[0:STAGES-1];
+
+  reg [STAGES-1:0] behind_live;
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < STAGES; b = b + 1) begin
+      behind_live[b] = behind_reg[b] && (target_reg[b] != pre_closed_reg);
+    end
+  end
+
+  wire start_behind = EXPRESS_LINE && (pre_ended_reg != pre_closed_reg);
+  wire head_behind = has_cell && behind_live[stage_of(head_idx)];
+  wire tail_behind = behind_live[stage_of(tail_idx)];
+
   always @(posedge clk) begin
     if (rst) begin
       cand_any <= 1'b0;
       cand_close <= 1'b0;
+      cand_first <= 1'b0;
+      cand_behind <= 1'b0;
       cand_complete <= 1'b0;
       cand_final <= 1'b0;
       cand_need_head <= 1'b0;
@@ -177,6 +206,8 @@ module ol_buf_ctx #(
       cand_ok <= 1'b0;
     end else begin
       cand_close <= closeable;
+      cand_first <= closeable && !(is_final && head_behind);
+      cand_behind <= head_behind;
       cand_complete <= is_complete;
       cand_final <= is_final;
       cand_need_head <= need_head && !trunc_reg;
@@ -319,6 +350,28 @@ module ol_buf_ctx #(
 
       head_idx_reg <= (pop_count != 2'd0) ? second_idx : head_idx_reg;
       count_reg <= count_reg + (open_cell ? 2'd1 : 2'd0) - pop_count;
+    end
+  end
+
+  // order behind the preemptable context
+  always @(posedge clk) begin
+    if (rst) begin
+      pre_ended_reg <= 3'd0;
+      pre_closed_reg <= 3'd0;
+      behind_reg <= {STAGES{1'b0}};
+    end else begin
+      pre_ended_reg <= pre_ended_reg + {2'd0, pre_end};
+      pre_closed_reg <= pre_closed_reg + {2'd0, pre_close};
+      behind_reg <= behind_live;
+      if (open_cell) begin
+        behind_reg[open_idx] <= word_start ? start_behind : tail_behind;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (open_cell) begin
+      target_reg[open_idx] <= word_start ? pre_ended_reg : target_reg[stage_of(tail_idx)];
     end
   end
 

@@ -45,7 +45,10 @@ bind ol_buf ol_buf_chk u_ol_buf_chk (
     .drain_map        (drain_map),
     .add_valid        (add_valid),
     .add_cells        (add_cells),
-    .add_map          (add_map)
+    .add_map          (add_map),
+    .ack_valid        (ack_valid),
+    .ack_pop          (ack_pop),
+    .cand_final       (cand_final)
 );
 
 bind ol_buf_ctx ol_buf_ctx_chk u_ol_buf_ctx_chk (
@@ -72,16 +75,23 @@ bind ol_buf_cnt ol_buf_cnt_chk u_ol_buf_cnt_chk (
 );
 
 bind ol_buf_commit ol_buf_commit_chk u_ol_buf_commit_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .pick_valid   (pick_valid),
-    .spare        (spare),
-    .own_any      (own_any),
-    .express_close(express_close),
-    .preempt_close(preempt_close),
-    .express_any  (express_any),
-    .pick_express (pick_express),
-    .ack_valid    (ack_valid)
+    .clk               (clk),
+    .rst               (rst),
+    .pick_valid        (pick_valid),
+    .spare             (spare),
+    .own_any           (own_any),
+    .express_close     (express_close),
+    .preempt_close     (preempt_close),
+    .express_any       (express_any),
+    .pick_express      (pick_express),
+    .spare_preempt     (spare_preempt),
+    .spare_pick_express(spare_pick_express),
+    .express_hot       (express_hot),
+    .spare_express_hot (spare_express_hot),
+    .cand_any          (cand_any),
+    .cand_final        (cand_final),
+    .cand_behind       (cand_behind),
+    .ack_valid         (ack_valid)
 );
 
 bind ol_buf_rd ol_buf_rd_chk u_ol_buf_rd_chk (

@@ -47,7 +47,10 @@ module ol_buf_chk (
     input [       `OL_CTXS*`OL_PORTS-1:0] drain_map,
     input                                add_valid,
     input [             `OL_COUNT_W-1:0] add_cells,
-    input [               `OL_PORTS-1:0] add_map
+    input [               `OL_PORTS-1:0] add_map,
+    input [                 `OL_CTXS-1:0] ack_valid,
+    input                                ack_pop,
+    input [                 `OL_CTXS-1:0] cand_final
 );
 
   localparam CELLS = `OL_CELLS;
@@ -426,5 +429,150 @@ module ol_buf_chk (
           tail && !head |-> m_end[`OL_END_CELL] == head_fifo[ends%MAX_OPEN_FRAMES]);
     end
   endgenerate
+
+
+  // Order behind an ended preemptable frame. On a line port, the end record
+  // of an express frame comes after the end record of every preemptable frame
+  // whose end word entered before the express frame's start word. Its head
+  // record carries after_pre exactly when such a frame had not had its final
+  // cell decided by three cycles before the record, and always when its end
+  // record has not been sent yet.
+  localparam LINE = `OL_LINE_PORTS;
+  // A preemptable frame with an express frame behind it has its final cell
+  // decided within 18 wheel turns of its end word. Its at most three cells
+  // yield only to the at most three express cells then staged and to complete
+  // express cells, which come at most once in 27 cycles at 10 Gb/s.
+  localparam MARK_BOUND = 18 * 18 + 2;
+
+  int pre_ends[LINE];
+  int pre_closes[LINE];
+  int pre_recs[LINE];
+  int close_hist[LINE][3];
+  int express_starts[LINE];
+  int express_heads[LINE];
+  int express_ends[LINE];
+  int express_target[LINE][int];
+  longint pre_end_at[LINE][int];
+  longint order_now;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      order_now = 0;
+      for (int p = 0; p < LINE; p++) begin
+        pre_ends[p] = 0;
+        pre_closes[p] = 0;
+        pre_recs[p] = 0;
+        express_starts[p] = 0;
+        express_heads[p] = 0;
+        express_ends[p] = 0;
+        for (int i = 0; i < 3; i++) close_hist[p][i] = 0;
+        express_target[p].delete();
+        pre_end_at[p].delete();
+      end
+    end else begin
+      order_now++;
+      for (int p = 0; p < LINE; p++) begin
+        automatic logic [`OL_DW_W-1:0] word = s_dw[p*`OL_DW_W+:`OL_DW_W];
+        automatic bit pre_word = s_dw_valid[p] && word[`OL_DW_PCTX];
+        automatic bit express_start = s_dw_valid[p] && !word[`OL_DW_PCTX] && word[`OL_DW_START];
+        automatic bit head = m_head_valid && m_head[`OL_HEAD_CTX] == 2 * p;
+        automatic bit tail = m_end_valid && m_end[`OL_END_CTX] == 2 * p;
+        automatic bit close = ack_valid[2*p+1] && ack_pop && cand_final[2*p+1];
+
+        if (express_start) begin
+          express_target[p][express_starts[p]] = pre_ends[p];
+          express_starts[p]++;
+        end
+
+        if (head) begin
+          automatic int target = express_target[p][express_heads[p]];
+          automatic bit after = m_head[`OL_HEAD_AFTER_PRE];
+          a_after_pre_needed :
+          assert (after || pre_recs[p] >= target)
+          else
+            $error(
+                "ol_buf: port %0d express head record without after_pre before %0d preemptable end records",
+                p,
+                target - pre_recs[p]
+            );
+          a_after_pre_exact :
+          assert (after == (close_hist[p][2] < target))
+          else
+            $error(
+                "ol_buf: port %0d express head record after_pre %0d, %0d of %0d preemptable frames closed",
+                p,
+                after,
+                close_hist[p][2],
+                target
+            );
+          express_heads[p]++;
+        end
+
+        if (tail) begin
+          automatic int target = express_target[p][express_ends[p]];
+          a_end_after_ended_preemptable :
+          assert (pre_recs[p] >= target)
+          else
+            $error(
+                "ol_buf: port %0d express end record before the end record of a preemptable frame that ended first",
+                p
+            );
+          express_target[p].delete(express_ends[p]);
+          express_ends[p]++;
+        end
+
+        // a mark lasts only until the preemptable frame's final cell is decided
+        if (close) begin
+          automatic int last = express_starts[p] - 1;
+          if (express_target[p].exists(last) && express_target[p][last] > pre_closes[p]) begin
+            a_mark_clears :
+            assert (order_now - pre_end_at[p][pre_closes[p]] <= MARK_BOUND)
+            else
+              $error(
+                  "ol_buf: port %0d preemptable frame closed %0d cycles after its end word, with an express frame behind it",
+                  p,
+                  order_now - pre_end_at[p][pre_closes[p]]
+              );
+          end
+          pre_end_at[p].delete(pre_closes[p]);
+        end
+
+        if (pre_word && word[`OL_DW_END]) begin
+          pre_end_at[p][pre_ends[p]] = order_now;
+          pre_ends[p]++;
+        end
+        if (m_end_valid && m_end[`OL_END_CTX] == 2 * p + 1) pre_recs[p]++;
+        if (close) pre_closes[p]++;
+
+        // ended frames whose final cell is still staged, at most one a staging cell
+        a_ended_staged :
+        assert (pre_ends[p] - pre_closes[p] inside {[0 : 3]})
+        else
+          $error(
+              "ol_buf: port %0d preemptable context holds %0d ended frames",
+              p,
+              pre_ends[p] - pre_closes[p]
+          );
+
+        close_hist[p][2] = close_hist[p][1];
+        close_hist[p][1] = close_hist[p][0];
+        close_hist[p][0] = pre_closes[p];
+      end
+    end
+  end
+
+  a_after_pre_express_only :
+  assert property (@(posedge clk) disable iff (rst)
+      m_head_valid && m_head[`OL_HEAD_AFTER_PRE] |->
+      m_head[`OL_HEAD_CTX] < 2 * LINE && !m_head[0]);
+
+  // a head record that comes with its own end record is never after_pre, so
+  // queue management never has to move copies held at the head to that end
+  a_after_pre_not_final :
+  assert property (@(posedge clk) disable iff (rst)
+      m_head_valid && m_end_valid |-> !m_head[`OL_HEAD_AFTER_PRE]);
+
+  c_after_pre :
+  cover property (@(posedge clk) disable iff (rst) m_head_valid && m_head[`OL_HEAD_AFTER_PRE]);
 
 endmodule

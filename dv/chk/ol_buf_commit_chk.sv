@@ -10,6 +10,13 @@ module ol_buf_commit_chk (
     input                preempt_close,
     input                express_any,
     input                pick_express,
+    input                spare_preempt,
+    input                spare_pick_express,
+    input [`OL_CTXS-1:0] express_hot,
+    input [`OL_CTXS-1:0] spare_express_hot,
+    input [`OL_CTXS-1:0] cand_any,
+    input [`OL_CTXS-1:0] cand_final,
+    input [`OL_CTXS-1:0] cand_behind,
     input [`OL_CTXS-1:0] ack_valid
 );
 
@@ -26,6 +33,28 @@ module ol_buf_commit_chk (
   a_express_open_before_preempt_open :
   assert property (@(posedge clk) disable iff (rst)
       own && !express_close && !preempt_close && express_any |-> pick_express);
+
+  // The final cell of an express frame that started after a preemptable frame
+  // of its port had ended goes after that frame's closeable cells, at the
+  // port's own slot and in a spare slot.
+  wire express_yield = |(cand_any & cand_final & cand_behind & express_hot);
+  wire spare_yield = |(cand_any & cand_final & cand_behind & spare_express_hot);
+
+  a_behind_final_yields :
+  assert property (@(posedge clk) disable iff (rst)
+      own && express_yield && preempt_close |-> !pick_express);
+
+  a_behind_final_yields_spare :
+  assert property (@(posedge clk) disable iff (rst)
+      spare && spare_yield && spare_preempt |-> !spare_pick_express);
+
+  // only express contexts of line ports are ever behind
+  a_behind_express_only :
+  assert property (@(posedge clk) disable iff (rst)
+      (cand_behind & ~{1'b0, {(`OL_CTXS - 1) / 2{2'b01}}}) == '0);
+
+  c_behind_final_yields :
+  cover property (@(posedge clk) disable iff (rst) own && express_yield && preempt_close);
 
   // a spare slot only when the slot's own port has nothing to commit
   a_spare_when_own_idle :

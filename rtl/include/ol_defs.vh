@@ -134,7 +134,8 @@
 // head record, ol_buf to ol_qm
 `define OL_HEAD_CTX 4:0
 `define OL_HEAD_CELL 16:5
-`define OL_HEAD_W 17
+`define OL_HEAD_AFTER_PRE 17
+`define OL_HEAD_W 18
 
 // end record, ol_buf to ol_qm and ol_frer
 `define OL_END_CTX 4:0
