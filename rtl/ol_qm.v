@@ -74,6 +74,10 @@ module ol_qm (
   // end record as kept until its request: head cell, bad, length
   localparam integer END_INFO_W = CELL_W + 1 + LEN_W;
 
+  // head record as kept until its request: head cell, after a preemptable frame
+  localparam integer HEAD_INFO_W = CELL_W + 1;
+  localparam integer LINE = `OL_LINE_PORTS;
+
   // list entry, one decided frame whose end record has not come
   localparam integer LIST_CT_LSB = 0;
   localparam integer LIST_SF_LSB = LIST_CT_LSB + PORTS;
@@ -89,6 +93,7 @@ module ol_qm (
 
   genvar c;
   genvar e;
+  genvar k;
   integer ctx_index;
   integer bit_index;
 
@@ -148,6 +153,7 @@ module ol_qm (
   reg [`OL_END_W-1:0] end_reg;
   wire [CTX_W-1:0] head_ctx = head_reg[`OL_HEAD_CTX];
   wire [CELL_W-1:0] head_cell = head_reg[`OL_HEAD_CELL];
+  wire head_after = head_reg[`OL_HEAD_AFTER_PRE];
   wire [CTX_W-1:0] end_ctx = end_reg[`OL_END_CTX];
   wire [END_INFO_W-1:0] end_info = {
     end_reg[`OL_END_LEN], end_reg[`OL_END_BAD], end_reg[`OL_END_CELL]
@@ -207,7 +213,7 @@ module ol_qm (
   // per-context state, matched by order
   wire [CTXS-1:0] head_have;
   wire [CTXS-1:0] head_ready;
-  wire [CTXS*CELL_W-1:0] head_cells;
+  wire [CTXS*HEAD_INFO_W-1:0] head_infos;
   wire [CTXS-1:0] endq_have;
   wire [CTXS-1:0] end_ready;
   wire [CTXS*END_INFO_W-1:0] endq_infos;
@@ -217,9 +223,18 @@ module ol_qm (
   wire [CTXS*LIST_W-1:0] list_oldest;
   wire [CTXS*LIST_W-1:0] list_waiting;
 
+  // list entries of the preemptable context of each line port
+  wire [LINE*LIST_DEPTH-1:0] pend_valid;
+  wire [LINE*LIST_DEPTH-1:0] pend_pop;
+  wire [LINE*LIST_DEPTH*QUEUE_W-1:0] pend_queue;
+  wire [LINE*LIST_DEPTH*PORTS-1:0] pend_map;
+
+  // store-and-forward copies of the request's port and queue waiting in that list
+  reg [PORTS-1:0] q_hold_reg;
+
   // context selects
   reg q_head_have;
-  reg [CELL_W-1:0] q_fifo_cell;
+  reg [HEAD_INFO_W-1:0] q_fifo_info;
   reg q_endq_have;
   reg [END_INFO_W-1:0] q_endq_info;
   reg q_list_have;
@@ -232,7 +247,7 @@ module ol_qm (
 
   always @(*) begin
     q_head_have = 1'b0;
-    q_fifo_cell = {CELL_W{1'b0}};
+    q_fifo_info = {HEAD_INFO_W{1'b0}};
     q_endq_have = 1'b0;
     q_endq_info = {END_INFO_W{1'b0}};
     q_list_have = 1'b0;
@@ -244,8 +259,8 @@ module ol_qm (
     e_entry = {LIST_W{1'b0}};
     for (ctx_index = 0; ctx_index < CTXS; ctx_index = ctx_index + 1) begin
       q_head_have = q_head_have | (q_hot[ctx_index] & head_have[ctx_index]);
-      q_fifo_cell = q_fifo_cell |
-          (head_cells[ctx_index*CELL_W+:CELL_W] & {CELL_W{q_hot[ctx_index]}});
+      q_fifo_info = q_fifo_info |
+          (head_infos[ctx_index*HEAD_INFO_W+:HEAD_INFO_W] & {HEAD_INFO_W{q_hot[ctx_index]}});
       q_endq_have = q_endq_have | (q_hot[ctx_index] & endq_have[ctx_index]);
       q_endq_info = q_endq_info |
           (endq_infos[ctx_index*END_INFO_W+:END_INFO_W] & {END_INFO_W{q_hot[ctx_index]}});
@@ -266,7 +281,8 @@ module ol_qm (
   wire end_meets_request = end_valid_reg && q_valid_reg && end_ctx == q_ctx &&
       !q_list_have && !q_endq_have;
   wire q_head_known = q_head_have || head_meets_request;
-  wire [CELL_W-1:0] q_head_cell = q_head_have ? q_fifo_cell : head_cell;
+  wire [CELL_W-1:0] q_head_cell = q_head_have ? q_fifo_info[CELL_W-1:0] : head_cell;
+  wire q_head_after = q_head_have ? q_fifo_info[CELL_W] : head_meets_request && head_after;
   wire q_end_known = q_endq_have || end_meets_request;
   wire [END_INFO_W-1:0] q_end_info = q_endq_have ? q_endq_info : end_info;
 
@@ -344,8 +360,11 @@ module ol_qm (
   wire [PORTS-1:0] q_pre;
   wire [PORTS-1:0] q_ct_accept = q_accept & q_ct_map;
   wire [PORTS-1:0] q_sf_accept = q_accept & ~q_ct_map;
-  wire [PORTS-1:0] q_now = q_end_known ? q_accept : (q_head_known ? q_ct_accept : {PORTS{1'b0}});
+  wire [PORTS-1:0] q_hold = q_hold_reg & {PORTS{q_head_after}};
+  wire [PORTS-1:0] q_now = q_end_known ? q_accept :
+      (q_head_known ? q_ct_accept & ~q_hold : {PORTS{1'b0}});
   wire [PORTS-1:0] q_ct_later = q_head_known ? {PORTS{1'b0}} : q_ct_accept;
+  wire [PORTS-1:0] q_sf_later = q_sf_accept | (q_ct_accept & q_hold);
 
   // A copy of a class sent preemptable on an active port is never cut
   // through, so it waits for its end record like any stored copy.
@@ -381,9 +400,112 @@ module ol_qm (
     q_rtag,
     q_gen,
     q_fanout,
-    q_sf_accept,
+    q_sf_later,
     q_ct_later
   };
+
+  // An express frame whose head record came while a preemptable frame of its port still
+  // waited for its end record (after_pre) has its cut-through copies held back on the egress
+  // ports where that frame's context has a store-and-forward copy of the same queue waiting.
+  // They stay in the frame's list entry and its end record releases them as stored copies.
+  function [PORTS-1:0] queue_copies;
+    input [LIST_DEPTH-1:0] valid;
+    input [LIST_DEPTH*QUEUE_W-1:0] queues;
+    input [LIST_DEPTH*PORTS-1:0] maps;
+    input [QUEUE_W-1:0] queue;
+    integer slot;
+    begin
+      queue_copies = {PORTS{1'b0}};
+      for (slot = 0; slot < LIST_DEPTH; slot = slot + 1) begin
+        if (valid[slot] && queues[slot*QUEUE_W+:QUEUE_W] == queue) begin
+          queue_copies = queue_copies | maps[slot*PORTS+:PORTS];
+        end
+      end
+    end
+  endfunction
+
+  // next request, as taken into the request stage
+  wire [CTX_W-1:0] n_ctx = s_fwd[`OL_CLS_CTX];
+  wire [CLASS_W-1:0] n_class = s_fwd[`OL_CLS_CLASS];
+  wire [QUEUE_W-1:0] n_queue = s_fwd[`OL_CLS_SQ_VALID] ?
+      {1'b0, s_fwd[`OL_CLS_SQ]} + SQ_BASE : {{(QUEUE_W - CLASS_W) {1'b0}}, n_class};
+
+  wire [LINE-1:0] n_line_hot;
+
+  generate
+    for (e = 0; e < LINE; e = e + 1) begin : g_next_hot
+      localparam [CTX_W-1:0] EXPRESS_ID = 2 * e;
+      assign n_line_hot[e] = n_ctx == EXPRESS_ID;
+    end
+  endgenerate
+
+  // entries of the express port of the next request, the current request and the head record
+  reg [LIST_DEPTH-1:0] n_valid;
+  reg [LIST_DEPTH-1:0] s_valid;
+  reg [LIST_DEPTH-1:0] h_valid;
+  reg [LIST_DEPTH*QUEUE_W-1:0] n_queues;
+  reg [LIST_DEPTH*QUEUE_W-1:0] s_queues;
+  reg [LIST_DEPTH*QUEUE_W-1:0] h_queues;
+  reg [LIST_DEPTH*PORTS-1:0] n_maps;
+  reg [LIST_DEPTH*PORTS-1:0] s_maps;
+  reg [LIST_DEPTH*PORTS-1:0] h_maps;
+  reg n_behind_push;
+  integer line_index;
+
+  always @(*) begin
+    n_valid = {LIST_DEPTH{1'b0}};
+    s_valid = {LIST_DEPTH{1'b0}};
+    h_valid = {LIST_DEPTH{1'b0}};
+    n_queues = {(LIST_DEPTH * QUEUE_W) {1'b0}};
+    s_queues = {(LIST_DEPTH * QUEUE_W) {1'b0}};
+    h_queues = {(LIST_DEPTH * QUEUE_W) {1'b0}};
+    n_maps = {(LIST_DEPTH * PORTS) {1'b0}};
+    s_maps = {(LIST_DEPTH * PORTS) {1'b0}};
+    h_maps = {(LIST_DEPTH * PORTS) {1'b0}};
+    n_behind_push = 1'b0;
+    for (line_index = 0; line_index < LINE; line_index = line_index + 1) begin
+      n_valid = n_valid | (pend_valid[line_index*LIST_DEPTH+:LIST_DEPTH] &
+          ~pend_pop[line_index*LIST_DEPTH+:LIST_DEPTH] & {LIST_DEPTH{n_line_hot[line_index]}});
+      n_queues = n_queues | (pend_queue[line_index*LIST_DEPTH*QUEUE_W+:LIST_DEPTH*QUEUE_W] &
+          {(LIST_DEPTH * QUEUE_W) {n_line_hot[line_index]}});
+      n_maps = n_maps | (pend_map[line_index*LIST_DEPTH*PORTS+:LIST_DEPTH*PORTS] &
+          {(LIST_DEPTH * PORTS) {n_line_hot[line_index]}});
+      n_behind_push = n_behind_push | (n_line_hot[line_index] & q_hot[2*line_index+1]);
+      s_valid = s_valid | (pend_valid[line_index*LIST_DEPTH+:LIST_DEPTH] &
+          ~pend_pop[line_index*LIST_DEPTH+:LIST_DEPTH] & {LIST_DEPTH{q_hot[2*line_index]}});
+      s_queues = s_queues | (pend_queue[line_index*LIST_DEPTH*QUEUE_W+:LIST_DEPTH*QUEUE_W] &
+          {(LIST_DEPTH * QUEUE_W) {q_hot[2*line_index]}});
+      s_maps = s_maps | (pend_map[line_index*LIST_DEPTH*PORTS+:LIST_DEPTH*PORTS] &
+          {(LIST_DEPTH * PORTS) {q_hot[2*line_index]}});
+      h_valid = h_valid | (pend_valid[line_index*LIST_DEPTH+:LIST_DEPTH] &
+          {LIST_DEPTH{head_hot[2*line_index]}});
+      h_queues = h_queues | (pend_queue[line_index*LIST_DEPTH*QUEUE_W+:LIST_DEPTH*QUEUE_W] &
+          {(LIST_DEPTH * QUEUE_W) {head_hot[2*line_index]}});
+      h_maps = h_maps | (pend_map[line_index*LIST_DEPTH*PORTS+:LIST_DEPTH*PORTS] &
+          {(LIST_DEPTH * PORTS) {head_hot[2*line_index]}});
+    end
+  end
+
+  // The map of the request is registered a cycle ahead, from the list as it will be, so a
+  // preemptable frame decided in this cycle is seen by the express request decided in the next.
+  wire n_push = q_valid_reg && !q_end_known && n_behind_push && q_queue == n_queue;
+  wire [PORTS-1:0] n_waiting = queue_copies(n_valid, n_queues, n_maps, n_queue);
+  wire [PORTS-1:0] n_hold = n_waiting | (q_sf_accept & {PORTS{n_push}});
+  wire [PORTS-1:0] s_hold = queue_copies(s_valid, s_queues, s_maps, q_queue);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      q_hold_reg <= {PORTS{1'b0}};
+    end else begin
+      q_hold_reg <= (s_fwd_valid && s_fwd_ready) ? n_hold : s_hold;
+    end
+  end
+
+  // copies held back at a head record that releases a decided frame
+  wire [QUEUE_W-1:0] h_queue = h_entry[LIST_QUEUE_LSB+:QUEUE_W];
+  wire [  PORTS-1:0] h_waiting = queue_copies(h_valid, h_queues, h_maps, h_queue);
+  wire [  PORTS-1:0] h_hold = h_waiting & {PORTS{head_after}};
+  wire [  PORTS-1:0] h_held = h_entry[LIST_CT_LSB+:PORTS] & h_hold;
 
   // per-context records and lists
   generate
@@ -400,17 +522,17 @@ module ol_qm (
       wire [LIST_PTR_W:0] list_level = list_write_reg - list_read_reg;
 
       ol_fifo #(
-          .WIDTH(CELL_W),
+          .WIDTH(HEAD_INFO_W),
           .DEPTH(HEAD_DEPTH)
       ) u_head (
           .clk    (clk),
           .rst    (rst),
           .s_valid(head_waits && head_hot[c]),
           .s_ready(head_ready[c]),
-          .s_data (head_cell),
+          .s_data ({head_after, head_cell}),
           .m_valid(head_have[c]),
           .m_ready(q_here),
-          .m_data (head_cells[c*CELL_W+:CELL_W]),
+          .m_data (head_infos[c*HEAD_INFO_W+:HEAD_INFO_W]),
           .level  ()
       );
 
@@ -432,6 +554,10 @@ module ol_qm (
       always @(posedge clk) begin
         if (list_push) begin
           list_mem[list_write_reg[LIST_PTR_W-1:0]] <= q_entry;
+        end
+        if (head_takes_list && head_hot[c] && head_after) begin
+          list_mem[list_wait_reg[LIST_PTR_W-1:0]][LIST_SF_LSB+:PORTS] <=
+              list_waiting[c*LIST_W+LIST_SF_LSB+:PORTS] | h_held;
         end
       end
 
@@ -458,6 +584,19 @@ module ol_qm (
       assign list_wait[c] = list_write_reg != list_wait_reg;
       assign list_oldest[c*LIST_W+:LIST_W] = list_mem[list_read_reg[LIST_PTR_W-1:0]];
       assign list_waiting[c*LIST_W+:LIST_W] = list_mem[list_wait_reg[LIST_PTR_W-1:0]];
+
+      if (c % 2 == 1 && c < 2 * LINE) begin : g_pending
+        for (k = 0; k < LIST_DEPTH; k = k + 1) begin : g_entry
+          localparam [LIST_PTR_W-1:0] SLOT = k;
+          localparam integer INDEX = (c / 2) * LIST_DEPTH + k;
+          wire [LIST_PTR_W-1:0] offset = SLOT - list_read_reg[LIST_PTR_W-1:0];
+
+          assign pend_valid[INDEX] = {1'b0, offset} < list_level;
+          assign pend_pop[INDEX] = list_pop && list_read_reg[LIST_PTR_W-1:0] == SLOT;
+          assign pend_queue[INDEX*QUEUE_W+:QUEUE_W] = list_mem[k][LIST_QUEUE_LSB+:QUEUE_W];
+          assign pend_map[INDEX*PORTS+:PORTS] = list_mem[k][LIST_SF_LSB+:PORTS];
+        end
+      end
     end
   endgenerate
 
@@ -592,9 +731,10 @@ module ol_qm (
     for (e = 0; e < PORTS; e = e + 1) begin : g_port
       // a head and an end record of one cycle come from one commit, so
       // they never release copies for the same port
-      wire by_head = head_takes_list && h_ct_map[e];
+      wire from_head = head_takes_list && h_ct_map[e];
+      wire by_head = from_head && !h_hold[e];
       wire by_end = end_takes_list && e_sf_map[e];
-      wire [LIST_W-1:0] r_entry = by_head ? h_entry : e_entry;
+      wire [LIST_W-1:0] r_entry = from_head ? h_entry : e_entry;
       // the egress editor looks for the r-tag itself
       wire [1:0] r_op = r_entry[LIST_RM_LSB+e] ? `OL_RTAG_REMOVE :
           (r_entry[LIST_GEN] ? `OL_RTAG_INSERT : `OL_RTAG_NONE);
@@ -602,17 +742,17 @@ module ol_qm (
           (q_gen ? `OL_RTAG_INSERT : `OL_RTAG_NONE);
 
       wire [DESC_W-1:0] r_desc = {
-        by_head ? h_src : e_src,
+        from_head ? h_src : e_src,
         r_entry[LIST_QUEUE_LSB+:QUEUE_W],
         r_entry[LIST_TAGGED],
         r_entry[LIST_SEQ_LSB+:SEQ_W],
         r_op,
-        by_head ? {LEN_W{1'b0}} : end_reg[`OL_END_LEN],
-        !by_head && end_reg[`OL_END_BAD],
-        by_head,
+        from_head ? {LEN_W{1'b0}} : end_reg[`OL_END_LEN],
+        !from_head && end_reg[`OL_END_BAD],
+        from_head,
         r_entry[LIST_FANOUT_LSB+:FANOUT_W],
-        by_head ? head_ctx : end_ctx,
-        by_head ? head_cell : end_reg[`OL_END_CELL]
+        from_head ? head_ctx : end_ctx,
+        from_head ? head_cell : end_reg[`OL_END_CELL]
       };
 
       wire [DESC_W-1:0] q_desc = {

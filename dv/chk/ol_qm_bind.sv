@@ -45,7 +45,9 @@ bind ol_qm ol_qm_chk u_ol_qm_chk (
     .push_request      (push_request),
     .mm_active         (mm_active),
     .cfg_pre_mask      (cfg_pre_mask),
-    .cfg_flush         (cfg_flush)
+    .cfg_flush         (cfg_flush),
+    .h_held            (h_held),
+    .q_hold            (q_hold)
 );
 
 bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
@@ -53,6 +55,9 @@ bind ol_qm_port ol_qm_port_chk u_ol_qm_port_chk (
     .rst           (rst),
     .push_end_valid(push_end_valid),
     .push_req_valid(push_req_valid),
+    .push_end_desc (push_end[`OL_DESC_W-1:0]),
+    .push_req_desc (push_req[`OL_DESC_W-1:0]),
+    .enq_desc      (enq_desc),
     .enq_level_reg (enq_level_reg),
     .enq_go        (enq_go),
     .direct_go     (direct_go),

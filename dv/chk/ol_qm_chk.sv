@@ -45,7 +45,9 @@ module ol_qm_chk (
     input logic [`OL_PORTS*(`OL_DESC_W+`OL_CLASS_W)-1:0] push_request,
     input logic [                    `OL_LINE_PORTS-1:0] mm_active,
     input logic [        `OL_LINE_PORTS*`OL_CLASSES-1:0] cfg_pre_mask,
-    input logic [                         `OL_PORTS-1:0] cfg_flush
+    input logic [                         `OL_PORTS-1:0] cfg_flush,
+    input logic [                         `OL_PORTS-1:0] h_held,
+    input logic [                         `OL_PORTS-1:0] q_hold
 );
 
   localparam int CTXS = `OL_CTXS;
@@ -99,6 +101,12 @@ module ol_qm_chk (
   assert property (@(posedge clk) disable iff (rst) s_head_valid && s_end_valid |->
       s_head[`OL_HEAD_CTX] == s_end[`OL_END_CTX] &&
       s_head[`OL_HEAD_CELL] == s_end[`OL_END_CELL]);
+
+  // after_pre comes only on a head record of a line port's express context,
+  // never with its own end record, which could not release held copies
+  a_after_pre_express :
+  assert property (@(posedge clk) disable iff (rst) s_head_valid && s_head[`OL_HEAD_AFTER_PRE] |->
+      s_head[`OL_HEAD_CTX] < 2 * `OL_LINE_PORTS && !s_head[0] && !s_end_valid);
 
   // one answer per request, in the cycle after its decision
   a_answer_follows_decision :
@@ -201,6 +209,9 @@ module ol_qm_chk (
     logic [`OL_LEN_W-1:0]    len;
     bit                      end_at_dec;
     logic [PORTS-1:0]        ct_map;
+    logic [PORTS-1:0]        accept;
+    bit                      after;
+    logic [PORTS-1:0]        held;
     logic [`OL_FWD_W-1:0]    fwd;
     logic [`OL_FANOUT_W-1:0] fanout;
     int                      left;
@@ -217,6 +228,27 @@ module ol_qm_chk (
 
   function automatic longint key(int ctx, int frame);
     return longint'(frame) * 32 + ctx;
+  endfunction
+
+  function automatic logic [`OL_QUEUE_W-1:0] queue_of(logic [`OL_FWD_W-1:0] r);
+    return r[`OL_CLS_SQ_VALID] ? `OL_QUEUE_W'(r[`OL_CLS_SQ]) + `OL_CLASSES :
+        `OL_QUEUE_W'(r[`OL_CLS_CLASS]);
+  endfunction
+
+  // Store-and-forward copies of one queue that wait in the list of the
+  // preemptable context of a line port at the start of the cycle: frames
+  // decided before it whose end record had not come before it.
+  int ends_start[CTXS];
+  int decided_start[CTXS];
+
+  function automatic logic [PORTS-1:0] waiting_copies(int port, logic [`OL_QUEUE_W-1:0] queue);
+    int c = 2 * port + 1;
+    logic [PORTS-1:0] map = '0;
+    for (int n = ends_start[c]; n < decided_start[c]; n++) begin
+      automatic longint k = key(c, n);
+      if (book.exists(k) && queue_of(book[k].fwd) == queue) map |= book[k].accept & ~book[k].ct_map;
+    end
+    return map;
   endfunction
 
   function automatic void retire(int ctx, int frame);
@@ -248,9 +280,8 @@ module ol_qm_chk (
     r = f.fwd;
     rm = r[`OL_CLS_RM_MAP];
     op = rm[e] ? `OL_RTAG_REMOVE : (r[`OL_CLS_GEN] ? `OL_RTAG_INSERT : `OL_RTAG_NONE);
-    queue = r[`OL_CLS_SQ_VALID] ? `OL_QUEUE_W'(r[`OL_CLS_SQ]) + `OL_CLASSES :
-        `OL_QUEUE_W'(r[`OL_CLS_CLASS]);
-    ct = f.ct_map[e] && !f.end_at_dec;
+    queue = queue_of(r);
+    ct = f.ct_map[e] && !f.end_at_dec && !f.held[e];
     due = ct ? (f.t_head > f.t_dec ? f.t_head : f.t_dec) : (f.t_end > f.t_dec ? f.t_end : f.t_dec);
     a_copy_head_known :
     assert (f.head_seen && d[`OL_DESC_HEAD] == f.head_cell)
@@ -321,6 +352,10 @@ module ol_qm_chk (
       end
     end else begin
       now <= now + 1;
+      for (int c = 0; c < CTXS; c++) begin
+        ends_start[c] = ends[c];
+        decided_start[c] = decided[c];
+      end
 
       // record order from the buffer: a head follows the end of the frame
       // before, and an end follows its own head
@@ -347,6 +382,11 @@ module ol_qm_chk (
         book[k].head_seen = 1;
         book[k].t_head = now;
         book[k].head_cell = head_reg[`OL_HEAD_CELL];
+        book[k].after = head_reg[`OL_HEAD_AFTER_PRE];
+        // a head record that releases a decided frame holds back its copies
+        // behind the waiting preemptable copies of the same queue
+        if (book[k].decided && book[k].after)
+          book[k].held = book[k].ct_map & waiting_copies(head_ctx / 2, queue_of(book[k].fwd));
         heads[head_ctx]++;
       end
       if (end_valid_reg) begin
@@ -388,9 +428,13 @@ module ol_qm_chk (
         book[k].t_dec = now;
         book[k].end_at_dec = ends[q_ctx] > n;
         book[k].ct_map = q_accept & q_fwd_reg[`OL_CLS_CT_MAP] & ~q_pre;
+        book[k].accept = q_accept;
         book[k].fwd = q_fwd_reg;
         book[k].fanout = `OL_FANOUT_W'($countones(q_accept));
         book[k].left = $countones(q_accept);
+        book[k].held = '0;
+        if (book[k].head_seen && book[k].after && !book[k].end_at_dec)
+          book[k].held = book[k].ct_map & waiting_copies(q_ctx / 2, queue_of(q_fwd_reg));
         for (int e = 0; e < PORTS; e++) if (q_accept[e]) expect_copy[q_ctx][e].push_back(n);
         decided[q_ctx]++;
       end
@@ -418,7 +462,7 @@ module ol_qm_chk (
         for (int e = 0; e < PORTS; e++) begin
           if (expect_copy[c][e].size() != 0) begin
             automatic longint k = key(c, expect_copy[c][e][0]);
-            automatic bit ct = book[k].ct_map[e] && !book[k].end_at_dec;
+            automatic bit ct = book[k].ct_map[e] && !book[k].end_at_dec && !book[k].held[e];
             automatic bit known = ct ? book[k].head_seen : book[k].end_seen;
             automatic longint due = ct ? book[k].t_head : book[k].t_end;
             a_copy_overdue :
@@ -519,6 +563,13 @@ module ol_qm_chk (
 
   c_refused :
   cover property (@(posedge clk) disable iff (rst) adm_drop_event != 0);
+
+  c_head_holds_copies :
+  cover property (@(posedge clk) disable iff (rst) head_takes_list && h_held != 0);
+
+  c_decision_holds_copies :
+  cover property (@(posedge clk) disable iff (rst) q_go && q_head_known && !q_end_known &&
+      (q_accept & q_fwd_reg[`OL_CLS_CT_MAP] & ~q_pre & q_hold) != 0);
 
   c_preemptable_stored :
   cover property (@(posedge clk) disable iff (rst) q_go &&

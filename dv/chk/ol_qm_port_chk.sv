@@ -15,6 +15,9 @@ module ol_qm_port_chk #(
     input logic               rst,
     input logic               push_end_valid,
     input logic               push_req_valid,
+    input logic [ DESC_W-1:0] push_end_desc,
+    input logic [ DESC_W-1:0] push_req_desc,
+    input logic [ DESC_W-1:0] enq_desc,
     input logic [        3:0] enq_level_reg,
     input logic               enq_go,
     input logic               direct_go,
@@ -310,6 +313,31 @@ module ol_qm_port_chk #(
   a_enq_no_overflow :
   assert property (@(posedge clk) disable iff (rst)
       enq_level_reg + push_end_valid + push_req_valid - enq_go - direct_go <= ENQ_DEPTH);
+
+  // Copies leave the enqueue fifo, into a queue or by the direct dequeue, in
+  // the order in which they came, a copy released by an end record ahead of
+  // a request's copy of the same cycle. A copy released in one cycle thus
+  // reaches its queue ahead of one released in a later cycle.
+  logic [DESC_W-1:0] enq_model[$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enq_model.delete();
+    end else begin
+      if (enq_go || direct_go) begin
+        a_enq_in_order :
+        assert (enq_model.size() != 0 && enq_desc == enq_model[0])
+        else
+          $error(
+              "ol_qm_port: copy of head cell %0d leaves the enqueue fifo out of order",
+              enq_desc[`OL_DESC_HEAD]
+          );
+        if (enq_model.size() != 0) void'(enq_model.pop_front());
+      end
+      if (push_end_valid) enq_model.push_back(push_end_desc);
+      if (push_req_valid) enq_model.push_back(push_req_desc);
+    end
+  end
 
   a_enq_queue_range :
   assert property (@(posedge clk) disable iff (rst) enq_go |-> enq_queue < QUEUES);
