@@ -136,8 +136,13 @@ Records between units
 
 A head record and an end record in the same cycle belong to one frame, and
 a frame's head record never comes before the end record of the previous
-frame of its context. Queue management relies on both, and the checkers
-assert them.
+frame of its context. Between the two contexts of a line port, the end
+record of an express frame never comes before the end record of a
+preemptable frame whose end word entered the buffer before the express
+frame's start word, and the express frame's head record has ``after_pre``
+(``OL_HEAD_AFTER_PRE``) set while that end record can still follow it (see
+Order behind a preemptable frame). Queue management relies on all of
+these, and the checkers assert them.
 
 The header arbiter serves a waiting port within nine cycles, or within
 sixteen while table commands hold grants. The host framer holds its records
@@ -233,7 +238,9 @@ flag. It is written in write slots and read in read slots.
 Each context stages up to three cells. At each write slot of its port the
 write engine commits one cell of the port's contexts in this order: a
 complete or final express cell, a complete or final preemptable cell, an
-open express cell, an open preemptable cell. Open cells are committed
+open express cell, an open preemptable cell. The final cell of an express
+frame that is behind a preemptable frame ranks as an open cell (see Order
+behind a preemptable frame). Open cells are committed
 partly so that a cut-through reader never waits for a cell to fill.
 Complete cells go first because a stream of short express frames would
 otherwise take every slot for partial commits and overflow the preemptable
@@ -329,6 +336,51 @@ kill the wrong frame.
    * - ``ol_buf_release``
      - release walk of fanout-zero frames and early cell counts
 
+Order behind a preemptable frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A preemptable frame is queued at its end record, and an express frame that
+follows it on the same port can be queued at its head record, so the buffer
+keeps the end records of the two contexts of a line port in the order in
+which their frames ended. An express frame whose start word enters the
+buffer while a preemptable frame of its port has ended and its final cell
+has not yet been decided is behind that frame. Each express context of a
+line port counts the end words and the decided final cells of the
+preemptable context of its port (three bits each, as at most three ended
+frames can be staged). A staged express cell keeps its frame's mark and the
+end count at the frame's start, and the mark clears when as many final
+cells have been decided.
+
+While the express candidate is the final cell of a marked frame it ranks as
+an open cell, so the closeable cells of the preemptable context, the final
+cell of the frame ahead among them, go first at the port's own write slot
+and in spare slots. Complete cells of a marked frame keep their rank, which
+leaves its first commit where it would be without the mark. The end record
+of the preemptable frame, sent three cycles after its final cell is
+decided, therefore comes before the express frame's end record. The mark
+lasts while the preemptable frame's last cells wait for their slots, up to
+two slots in the common case. Those cells yield only to the express cells
+staged when the frame ended and to complete express cells, which come at
+most once in 27 cycles at 10 Gb/s, so the checker asserts that the final
+cell of a frame with an express frame behind it is decided within 18 wheel
+turns and 2 cycles of its end word. The 340 cycles that the interface
+specification (Forwarding) allows from the end of the preemptable frame
+cover these 326 cycles and the few cycles that the receiver takes to send
+the end word.
+
+The head record of a marked frame has ``after_pre`` set. The mark is taken
+from the candidate register, which shows a decided final cell two cycles
+after its decision. A head record sent at a commit leaves three cycles
+after its decision, as an end record does, and a head cell taken ahead of
+the commit sends its head record one cycle after its decision, in a cycle in
+which no end record is sent. In both cases the head record is marked
+exactly while the end record of the frame ahead has not been sent, apart
+from a frame truncated for lack of cells, whose end record is sent early
+and which marks until its final cell is dropped. A head record that comes
+with its own end record is never marked, because a marked final cell waits
+for the final cell ahead. Queue management holds back the cut-through
+copies of a marked frame as described under Admission and queues.
+
 Cut-through latency
 ~~~~~~~~~~~~~~~~~~~
 
@@ -342,11 +394,7 @@ Any word of a frame still arriving is offered on the read channel at most
 43 cycles after it entered the buffer: 2 cycles to reach its context's
 candidate, up to 17 waiting for the write slot of its port, 18 more when the
 slot at a cell boundary goes to the cell before, and 6 from the commit
-decision to the prefetch FIFO. A closeable preemptable cell goes before an
-open express cell, but a preemptable context receives nothing while an
-express frame arrives on its port, so it has at most one closeable cell
-when the express frame starts and delays it by at most one slot there, as
-a cell boundary does later. Each context counts the cycles since the
+decision to the prefetch FIFO. Each context counts the cycles since the
 start word of the frame it is receiving entered the buffer. A cut-through
 read engine offers that start word only after 42 cycles, which puts the
 offer at least 45 cycles after the start word entered. The two cycles
@@ -355,6 +403,32 @@ cycle that the receiver takes for an end word. A frame that has already
 ended waits as long, because its last word can still be 43 cycles from the
 read channel. When the last cell fills just before the end, as in a
 69-byte frame, the full cell and the final cell take one write slot each.
+
+A closeable preemptable cell goes before an open express cell. A
+preemptable context receives nothing while an express frame arrives on its
+port, so when the express frame starts the context holds at most the last
+cells of the frame before it: two closeable cells when that frame's last
+cell filled just before its end, both closeable from its end word. They take
+the port's next two write slots, and the express frame's first commit comes
+at the latest in the third, at most 55 cycles after the preemptable end
+word. The express start word enters at least one cycle after that end word,
+so in the worst case, a preemptable frame cut short by the express frame's
+start, the start word is offered up to 60 cycles after it entered instead of
+45 and the frame starts up to 15 cycles later. The words that entered with
+it are offered together with it, and the later ones within 43 cycles of
+their entry. ``rx_cut_short.186`` measured such a first commit at most 41
+cycles after the express start word entered. A final cell behind the
+preemptable frame (see Order behind a preemptable frame) moves the first
+commit of a one-cell express frame to the same third slot at the latest.
+
+The budget does not hold when a preemptable cell is still staged after the
+express frame's first cell has become complete, which needs an express
+frame that preempted the preemptable one to have left a cell staged at its
+end, or a write slot that found no free cell. The complete express cell goes
+first and the preemptable cell takes the next slot, so a word of the
+express frame's second cell, or of its final cell behind the complete one,
+can be offered 61 cycles after it entered, and a cut-through copy at
+10 Gb/s can run dry. No test reaches this case.
 
 The head cell of a frame is taken ahead of its first commit. In the cycles
 between write decisions, one context whose first cell is open and not yet
@@ -648,6 +722,31 @@ descriptor read from its queue after its frame ended bad goes to the read
 engine with ``BAD`` set and is drained like a stored one. The bit stays
 valid for as long as the copy is queued, because the head cell is not freed
 before every copy of its frame has been read.
+
+A cut-through copy of an express frame whose head record has ``after_pre``
+set is held back on every egress port where a store-and-forward copy of the
+same queue waits in the pending list of the preemptable context of its
+port. The held copy joins the store-and-forward map of the frame's own list
+entry, and the frame's end record enqueues it as a stored copy, with ``CT``
+clear, its length and its end status. The buffer sends the end record of
+the preemptable frame ahead first (see Order behind a preemptable frame),
+so that frame's copies are enqueued first, and a release by an end record
+reaches the queue ahead of any release in a later cycle, through the
+enqueue FIFO and the direct dequeue alike. The copies of the express frame
+on other ports and in other queues are released as usual. The waiting
+copies are those of the list as it stands at the start of the cycle. For a
+release at the decision they come from a register loaded a cycle ahead,
+from the four entries of the request's port whose queue matches the
+request's, leaving out the entry that an end record takes in that cycle and
+counting the entry that a preemptable request of that port and queue adds,
+so a preemptable frame decided in one cycle holds back the express request
+decided in the next. For a release by the head record the four entries are
+compared with the queue of the waiting entry in the cycle itself. Requests
+of one port reach ``ol_qm`` in header order, so a preemptable frame that
+ended before the express frame started has been decided by the time the
+express copies are released. A preemptable duplicate held by recovery (see
+Frames in flight) is the exception: its request can come after the express
+frame's, and its copies are then enqueued after the express frame's.
 
 The best-effort limit compares a port's cells in use (``port_cells`` from
 ``ol_buf``) with ``PORT_BE_LIMIT``. ``ol_buf`` counts the head cell of every

@@ -303,7 +303,8 @@ leave first. The proposal cleared the cut-through bitmap of every express
 frame of a port while that port's preemptable context had a copy waiting
 for its end record. One reviewer who had no part in it read the
 requirements, the design description and the interface specification. The
-proposal was withdrawn, and the order fault stays a known issue.
+proposal was withdrawn, and the fault was mended by the proposal under
+Order behind a preemptable frame.
 
 .. list-table::
    :header-rows: 1
@@ -344,7 +345,7 @@ proposal was withdrawn, and the order fault stays a known issue.
      - Proposal withdrawn; enforcing the order needs the enqueue of the
        express copy held behind the preemptable one, or the preemptable
        final cell committed ahead of the express frame's cells.
-     - ``rx_cut_short.186`` (known failing)
+     - ``rx_cut_short.186``
    * - O4
      - The proposed cut-through condition depends on when an end record
        reaches queue management, which cannot be seen at the ports, so a
@@ -361,3 +362,113 @@ proposal was withdrawn, and the order fault stays a known issue.
      - minor
      - None yet.
      - none (listed in the known issues)
+
+Order behind a preemptable frame
+--------------------------------
+
+A second proposal kept the same order by changing only what must change: the
+buffer sends the end record of a preemptable frame ahead of the end record of
+an express frame that started after it ended, and queue management holds
+back the cut-through copies of such an express frame only on the egress
+ports and queues where a copy of the preemptable frame still waits for its
+end record (design description, Order behind a preemptable frame, and
+Admission and queues). One reviewer who had no part in it read the
+requirements, the design description, the interface specification and the
+proposal. The proposal was built with the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - B1
+     - A preemptable duplicate held by recovery sends its request after the
+       request of a later express frame of its port, so the express copies
+       are released before its entry is in the pending list.
+     - serious
+     - Recovery is to drop a held duplicate when the next frame of its
+       port, in either context, is decided, as the interface specification
+       states; until then the design description names the exception.
+     - none (listed in the known issues)
+   * - B2
+     - A preemptable and an express request of one port decided in
+       consecutive cycles: a map formed from the registered list misses the
+       entry written by the first decision.
+     - moderate
+     - The map of the request is registered a cycle ahead from the list as
+       it will be, counting the entry that a preemptable request of the
+       same port and queue adds in that cycle.
+     - ``ol_qm`` checker's model of every copy's release; ``rx_cut_short``
+   * - B3
+     - With one map per egress port, an express frame of another class than
+       the preemptable frame before it loses cut-through and can miss
+       64 cycles.
+     - moderate
+     - Only list entries of the express frame's queue are ORed.
+     - ``ol_qm`` checker's model; no latency test with a preceding
+       preemptable frame
+   * - B4
+     - Whether an express frame is stored or cut through on a shared port
+       depends on internal timing, which the interface specification did
+       not allow for, and a bad one is then dropped rather than stomped.
+     - moderate
+     - The interface specification (Forwarding) allows a stored copy for an
+       express frame that starts less than 340 cycles after the end of a
+       preemptable frame of its port, on the ports and queues they share.
+     - ``rx_cut_short.186``
+   * - B5
+     - A release by an end record could be overtaken in ``ol_qm_port`` by a
+       release by a head record one cycle later.
+     - moderate
+     - None needed: both go through the enqueue FIFO in order, and the
+       direct dequeue takes a copy only when it entered an empty FIFO and
+       every queue is empty. The checker now asserts the FIFO order.
+     - ``ol_qm_port`` checker, every top-level test
+   * - B6
+     - A mark taken at the express start word and a flag taken at the head
+       record could disagree when the preemptable frame ends in between.
+     - minor
+     - ``after_pre`` is the express frame's own mark at its head record.
+     - ``ol_buf`` checker asserts the flag exactly
+   * - B7
+     - A preemptable frame released for fanout zero or truncated could keep
+       the mark set for good.
+     - moderate
+     - The mark clears when the frame's final cell is decided, which a
+       released or truncated frame's final cell also is.
+     - ``ol_buf`` checker asserts 18 wheel turns; two turns is exceeded by
+       ``tb_ol_buf`` (up to 93 cycles) while complete express cells go
+       first
+   * - B8
+     - Moving an express frame's complete cells behind the preemptable
+       frame's cells could delay its first commit.
+     - moderate
+     - Only the express frame's final cell waits. The latency budget is
+       restated: with two preemptable cells left, the first commit comes by
+       the third slot after the preemptable end word.
+     - ``ct_latency``, ``rx_cut_short``; the case in which a preemptable
+       cell is left after the first express cell is complete is not tested
+   * - B9
+     - A stored express frame followed by a cut-through one of the same
+       context could be overtaken.
+     - moderate
+     - None needed: a head record never comes before the end record of the
+       previous frame of its context, which the checkers assert.
+     - ``ol_qm`` checker
+   * - B10
+     - A copy held for its end record is enqueued after a flush of its port
+       has finished, and is sent.
+     - minor
+     - Not changed; it holds for every stored copy.
+     - none
+   * - B11
+     - Arrival order of a preemptable frame and an express frame that
+       preempted it was undefined.
+     - minor
+     - The interface specification (Forwarding) orders frames by the end of
+       their last byte.
+     - existing preemption tests

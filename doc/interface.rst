@@ -285,7 +285,13 @@ A copy is cut through, and can start on its egress port while its frame is
 still arriving, when ``PORT_CTRL.ct_en`` is set on both its ingress and its
 egress port, neither is the host port, the egress rate is no higher than the
 ingress rate and the frame arrived express, unless MAC merge makes it
-preemptable (see MAC merge). Every other copy is stored and forwarded.
+preemptable (see MAC merge). Every other copy is stored and forwarded. A
+copy of an express frame that starts on its ingress port less than 340
+cycles after the end of a preemptable frame of that port may also be stored
+and forwarded, on an egress port to which that preemptable frame goes in the
+same queue, so that the two keep their arrival order there. An express frame
+of this kind that ends bad leaves that port stomped or not at all, and
+either is correct.
 
 Learning writes {SA, VID} to port ``i`` after a good frame ends, when
 ``PORT_CTRL.learn_en`` of port ``i`` is set and the SA is unicast. A learn
@@ -306,7 +312,9 @@ Every copy of a frame leaves each egress port of its bitmap exactly once,
 apart from copies refused by admission (counted in ``ADM_DROP`` of the
 egress port) and bad frames. Frames from one ingress port to one egress port
 in one queue (class queue or stream queue, see Credit-based shaping) leave
-in arrival order. Between classes strict priority holds, class 7 first.
+in arrival order. Frames arrive in the order in which their last bytes are
+received, so an express frame that preempts a preemptable frame of its port
+arrives first. Between classes strict priority holds, class 7 first.
 Among queues of one class the least recently served goes first.
 
 Admission

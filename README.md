@@ -182,14 +182,15 @@ or a feature not built yet.
   1 Gb/s (`ct_latency_rtag.55`, after two attempts): such a copy needs each
   word one word time later. Giving it the early start promise without an
   extra word of margin underran at 1 Gb/s at cell boundaries.
-- An express frame that follows a preemptable frame of the same class from
-  the same line port can leave before it (`rx_cut_short.186`, also without
-  cut-short frames): the preemptable frame is stored and enqueued at its
-  end record, and the express frame can be enqueued earlier, at its header
-  when it is cut through, or at its own end record when the preemptable
-  frame's last cell waits for a second write slot. A proposed fix was
-  reviewed and withdrawn (`doc/design_review.rst`, order between the two
-  receive contexts).
+- An express frame that starts right after a preemptable frame of its port
+  waits for that frame's last cells at the write slots: its start word can
+  be offered up to 60 cycles after it entered the buffer instead of 45 (a
+  frame cut short by the express start), which adds up to 15 cycles of
+  cut-through latency, and when a preemptable cell is still staged
+  after the express frame's first cell has become complete, a word of its
+  second or final cell can be offered 61 cycles after it entered, so a
+  10 Gb/s cut-through copy can run dry. Found by reasoning; no test reaches
+  the second case.
 - A preemptable context's staging can need a fourth cell: a 129-byte
   preemptable frame split at ingress after its first cell by a two-cell
   express frame, whose cells take the port's next two write slots, followed
@@ -231,6 +232,9 @@ or a feature not built yet.
   does not state. Recovery needs a history length larger than the path
   skew (`doc/model.rst`). A recovery counter copy does not include an
   event still in the unit's event queue.
+- A store-and-forward copy admitted while a flush of its egress port runs
+  is enqueued at its frame's end record, which can come after the flush has
+  finished, and it is then sent. Found by review.
 - An egress port that removes R-TAGs from back-to-back 69-byte frames needs
   about 0.5% more read slots than the wheel gives it (design review row
   21).
