@@ -95,6 +95,16 @@ package ol_tb_mm_pkg;
     int pause_after_fragment = -1;
     // the switch is expected to forward it
     bit forward = 1;
+    // held back until frame after has been put on the line whole, or with
+    // after_mpackets nonzero, until that many of its mPackets have
+    mm_frame after;
+    int after_mpackets;
+    // put on the line so far, with the lane positions of the start and of
+    // the terminate of the last mPacket
+    int mpackets_out;
+    bit out_whole;
+    longint start_position;
+    longint end_position;
     // progress
     int fragments;
     bit aborted;
@@ -108,6 +118,8 @@ package ol_tb_mm_pkg;
       start_at = 0;
       first_start = -1;
       last_end = -1;
+      start_position = -1;
+      end_position = -1;
     endfunction
   endclass
 
@@ -557,10 +569,14 @@ module ol_tb_mm_tx #(
   endfunction
 
   function automatic void send_whole(mm_frame m);
+    m.start_position = position;
     preamble(m, 1, 6);
     push(0, SMD_E, m);
     foreach (m.frame.data[i]) push(0, m.frame.data[i], m);
+    m.end_position = position;
     terminate(m, 1, m.frame.extra_gap);
+    m.mpackets_out = 1;
+    m.out_whole = 1;
   endfunction
 
   function automatic void send_check_mpacket(bit [7:0] code);
@@ -575,9 +591,16 @@ module ol_tb_mm_tx #(
     terminate(null, 0);
   endfunction
 
+  function automatic bit held_back(mm_frame m);
+    if (m.after == null) return 0;
+    if (m.after_mpackets == 0) return !m.after.out_whole;
+    return m.after.mpackets_out < m.after_mpackets;
+  endfunction
+
   function automatic bit express_ready();
     for (int i = 0; i < mm_tx_queue[PORT].size(); i++)
-      if (!mm_tx_queue[PORT][i].preemptable) return mm_tx_queue[PORT][i].start_at <= longint'(cycle);
+      if (!mm_tx_queue[PORT][i].preemptable)
+        return mm_tx_queue[PORT][i].start_at <= longint'(cycle) && !held_back(mm_tx_queue[PORT][i]);
     return 0;
   endfunction
 
@@ -600,6 +623,7 @@ module ol_tb_mm_tx #(
   // frame done at generation time when its last fragments are lost
   function automatic void finish_silently(mm_frame m);
     m.done = 1;
+    m.out_whole = 1;
     talker_busy[PORT]--;
   endfunction
 
@@ -621,6 +645,7 @@ module ol_tb_mm_tx #(
       end
     end
     if (fragment_index == 0) begin
+      current.start_position = position;
       preamble(current, 1, 6);
       push(0, SMD_S[current_count], current);
     end else begin
@@ -642,7 +667,10 @@ module ol_tb_mm_tx #(
       if (fragment_index == m.bad_mcrc_fragment) c = c ^ 32'h0000_0100;
       for (int i = 0; i < 4; i++) push(0, c[8*i+:8], m);
     end
+    if (final_fragment) m.end_position = position;
     terminate(m, final_fragment, final_fragment ? m.frame.extra_gap : 0);
+    m.mpackets_out++;
+    if (final_fragment) m.out_whole = 1;
     if (m.bad_mcrc_fragment >= 0 || m.bad_count_fragment >= 0 || m.lost_fragment >= 0) lanes[$].corrupt = 1;
     in_body = 0;
     if (fragment_index == m.pause_after_fragment) mm_partner_hold[PORT] = 1;
@@ -682,7 +710,7 @@ module ol_tb_mm_tx #(
     end
 
     index = first_of_kind(0);
-    if (index >= 0 && mm_tx_queue[PORT][index].start_at <= longint'(cycle)) begin
+    if (index >= 0 && express_ready()) begin
       mm_frame m = mm_tx_queue[PORT][index];
       mm_tx_queue[PORT].delete(index);
       send_whole(m);
@@ -704,7 +732,7 @@ module ol_tb_mm_tx #(
       return;
     end
     index = first_of_kind(1);
-    if (current == null && index >= 0 && !mm_partner_hold[PORT]) begin
+    if (current == null && index >= 0 && !mm_partner_hold[PORT] && !held_back(mm_tx_queue[PORT][index])) begin
       mm_frame m = mm_tx_queue[PORT][index];
       mm_tx_queue[PORT].delete(index);
       if (!mm_partner_active[PORT]) begin
@@ -730,6 +758,7 @@ module ol_tb_mm_tx #(
     end
     current.aborted = 1;
     current.done = 1;
+    current.out_whole = 1;
     talker_busy[PORT]--;
     current = null;
     in_body = 0;

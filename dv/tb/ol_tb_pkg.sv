@@ -260,6 +260,9 @@ package ol_tb_pkg;
     int missing[NUM_PORTS];
     int predicted[NUM_PORTS];
     bit lossy;
+    // an express frame that started inside a preemptable frame of its port
+    // may leave before or after it
+    bit overlap_free;
     bit sf_check[NUM_PORTS];
     longint last_start[NUM_PORTS];
     longint last_observe;
@@ -358,6 +361,9 @@ package ol_tb_pkg;
           if (pending[egress][i].optional) begin
             pending[egress].delete(i);
             hit--;
+          end else if (overlap_free && (pending[egress][i].ingress_end < 0
+                       || pending[egress][i].ingress_end >= pending[egress][hit].ingress_start)) begin
+            continue;
           end else if (lossy) begin
             missing[egress]++;
             $display("port %0d: frame %0d from port %0d missing, overtaken by frame %0d", egress,
