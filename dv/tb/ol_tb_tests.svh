@@ -891,6 +891,7 @@ task automatic run_test(string name);
       if (!found) run_close_test(name, found);
       if (!found) run_rx_test(name, found);
       if (!found) run_mm3_test(name, found);
+      if (!found) run_order_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -227,6 +227,7 @@ module tb_top;
   `include "ol_tb_tests_close.svh"
   `include "ol_tb_tests_rx.svh"
   `include "ol_tb_tests_mm3.svh"
+  `include "ol_tb_tests_order.svh"
   `include "ol_tb_cover.svh"
 
   // The design's registers hold unknown values until the synchronized reset
