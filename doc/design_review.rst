@@ -324,8 +324,9 @@ proposal was withdrawn, and the order fault stays a known issue.
        egress ports that hold a waiting copy of a preemptable frame that had
        ended before the express frame's header, holding the express copy
        in its pending list instead of clearing its cut-through bit.
-     - ``ct_latency`` (no preemptable traffic); no test of the preempted
-       case, as the proposal was not built
+     - ``ct_latency`` (no preemptable traffic), ``mm_rx_order.214``
+       (express frames inside preemptable ones) and ``mm_rx_order.213``
+       (express frames to another port), 64 cycles to an idle port
    * - O2
      - An upstream port that clears its transmit MAC merge enable while a
        preemptable frame is held leaves that frame open on the receive side,
@@ -344,7 +345,7 @@ proposal was withdrawn, and the order fault stays a known issue.
      - Proposal withdrawn; enforcing the order needs the enqueue of the
        express copy held behind the preemptable one, or the preemptable
        final cell committed ahead of the express frame's cells.
-     - ``rx_cut_short.186`` (known failing)
+     - ``rx_cut_short.186`` and ``mm_rx_order.212`` (known failing)
    * - O4
      - The proposed cut-through condition depends on when an end record
        reaches queue management, which cannot be seen at the ports, so a

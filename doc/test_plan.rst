@@ -406,6 +406,23 @@ Top-level tests
        copy is cut through), no underrun is counted, ``RX_OVERSIZE``,
        ``RX_FRAMES`` and ``TX_FRAMES`` follow the model, and the next frame
        leaves intact
+   * - ``mm_rx_order``
+     - every line port at 10 Gb/s, with ``ct_en`` and MAC merge receive set,
+       sends to the next port through static FDB entries groups of an
+       express frame now and then, a preemptable frame of 64 to 300 bytes in
+       one to three mPackets and an express frame, back to back and all in
+       class 2. Frames of one ingress port leave each egress port in the
+       order in which they ended on the ingress line, each once and intact,
+       every preemptable frame stored and forwarded, with the receive and
+       MAC merge counters. With ``+order_sf`` and ``ct_en`` clear, each
+       69-byte preemptable frame is followed at the shortest gap of 11 bytes
+       by a 64-byte express frame, both stored and forwarded. With
+       ``+order_split`` the even ports send the express frames two ports on,
+       and each one after a preemptable frame starts on its idle port within
+       64 cycles of its VLAN word. With ``+order_preempt`` that express frame
+       starts between two mPackets of the preemptable frame, may leave before
+       it, and is held to the same 64 cycles (``+order_groups`` sets the
+       groups per port)
 
 Unit benches: ``tb_ol_tx`` (legal points, the 64 bytes left after a split
 with an express frame offered at every point of 123- to 188-byte frames, the

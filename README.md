@@ -183,13 +183,13 @@ or a feature not built yet.
   word one word time later. Giving it the early start promise without an
   extra word of margin underran at 1 Gb/s at cell boundaries.
 - An express frame that follows a preemptable frame of the same class from
-  the same line port can leave before it (`rx_cut_short.186`, also without
-  cut-short frames): the preemptable frame is stored and enqueued at its
-  end record, and the express frame can be enqueued earlier, at its header
-  when it is cut through, or at its own end record when the preemptable
-  frame's last cell waits for a second write slot. A proposed fix was
-  reviewed and withdrawn (`doc/design_review.rst`, order between the two
-  receive contexts).
+  the same line port can leave before it (`rx_cut_short.186`,
+  `mm_rx_order.211` with cut-through, `mm_rx_order.212` without): the
+  preemptable frame is stored and enqueued at its end record, and the
+  express frame can be enqueued earlier, at its header when it is cut
+  through, or at its own end record when the preemptable frame's last cell
+  waits for a second write slot. A proposed fix was reviewed and withdrawn
+  (`doc/design_review.rst`, order between the two receive contexts).
 - A preemptable context's staging can need a fourth cell: a 129-byte
   preemptable frame split at ingress after its first cell by a two-cell
   express frame, whose cells take the port's next two write slots, followed
