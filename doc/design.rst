@@ -746,7 +746,10 @@ of one port reach ``ol_qm`` in header order, so a preemptable frame that
 ended before the express frame started has been decided by the time the
 express copies are released. A preemptable duplicate held by recovery (see
 Frames in flight) is the exception: its request can come after the express
-frame's, and its copies are then enqueued after the express frame's.
+frame's, and its copies are then enqueued after the express frame's. The
+unit testbench ``tb_ol_qm`` drives both releases, requests decided in
+consecutive cycles, another queue, and an end record one or two cycles
+ahead of the head record.
 
 The best-effort limit compares a port's cells in use (``port_cells`` from
 ``ol_buf``) with ``PORT_BE_LIMIT``. ``ol_buf`` counts the head cell of every

@@ -444,8 +444,13 @@ parameter writes, then rate and burst over 10,000 frames of 64, 65, 71, 72,
 512 and 1,522 bytes), ``tb_ol_qm_order`` (one port's queue management with
 a transmitter model, every frame sent whole checked against the earlier
 copies of its queue, directed cases and 30,000 random cycles of mask, mode
-and hold changes, link drops and flushes) and ``tb_crc`` for the CRC-32
-against vectors from ``zlib.crc32``.
+and hold changes, link drops and flushes), ``tb_ol_qm`` (directed cases of
+the cut-through copies of an express frame held behind a waiting
+preemptable copy of its port: decisions in consecutive cycles, a release by
+the head record, another queue, and the preemptable end record one or two
+cycles ahead of the express head record, with the copy order checked at
+each port) and ``tb_crc`` for the CRC-32 against vectors from
+``zlib.crc32``.
 
 Recovery cases
 --------------
