@@ -517,6 +517,8 @@ module ol_qm (
 
       wire q_here = q_go && q_hot[c];
       wire list_push = q_to_list && q_hot[c];
+      wire list_hold = (c % 2 == 0) && (c < 2 * LINE) && head_takes_list && head_hot[c] &&
+          head_after;
       wire list_step = (list_push && q_head_known) || (head_takes_list && head_hot[c]);
       wire list_pop = end_takes_list && end_hot[c];
       wire [LIST_PTR_W:0] list_level = list_write_reg - list_read_reg;
@@ -555,7 +557,7 @@ module ol_qm (
         if (list_push) begin
           list_mem[list_write_reg[LIST_PTR_W-1:0]] <= q_entry;
         end
-        if (head_takes_list && head_hot[c] && head_after) begin
+        if (list_hold) begin
           list_mem[list_wait_reg[LIST_PTR_W-1:0]][LIST_SF_LSB+:PORTS] <=
               list_waiting[c*LIST_W+LIST_SF_LSB+:PORTS] | h_held;
         end
