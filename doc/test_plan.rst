@@ -440,6 +440,23 @@ Top-level tests
        copy is cut through), no underrun is counted, ``RX_OVERSIZE``,
        ``RX_FRAMES`` and ``TX_FRAMES`` follow the model, and the next frame
        leaves intact
+   * - ``mm_rx_order``
+     - every line port at 10 Gb/s, with ``ct_en`` and MAC merge receive set,
+       sends to the next port through static FDB entries groups of an
+       express frame now and then, a preemptable frame of 64 to 300 bytes in
+       one to three mPackets and an express frame, back to back and all in
+       class 2. Frames of one ingress port leave each egress port in the
+       order in which they ended on the ingress line, each once and intact,
+       every preemptable frame stored and forwarded, with the receive and
+       MAC merge counters. With ``+order_sf`` and ``ct_en`` clear, each
+       69-byte preemptable frame is followed at the shortest gap of 11 bytes
+       by a 64-byte express frame, both stored and forwarded. With
+       ``+order_split`` the even ports send the express frames two ports on,
+       and each one after a preemptable frame starts on its idle port within
+       64 cycles of its VLAN word. With ``+order_preempt`` that express frame
+       starts between two mPackets of the preemptable frame, may leave before
+       it, and is held to the same 64 cycles (``+order_groups`` sets the
+       groups per port)
 
 Unit benches: ``tb_ol_tx`` (legal points, the 64 bytes left after a split
 with an express frame offered at every point of 123- to 188-byte frames, the
@@ -456,15 +473,20 @@ multicast with and without backpressure, reset in traffic), ``tb_ol_cls``
 (results against a model, table commands, learning, aging, reset),
 ``tb_ol_frer`` (recovery against a sequential model of vector recovery,
 numbers ``H-1`` and ``H`` ahead and behind for history lengths 1 to 32, then
-overlapping traffic checked for order per context and per port, duplicates
-and the checker's row shadow), ``tb_ol_qm_shaper`` (the shapers of one port
-against a reference model every cycle under random charge reports, holds,
-link drops and parameter writes, then rate and burst over 10,000 frames of
-64, 65, 71, 72, 512 and 1,522 bytes), ``tb_ol_qm_order`` (one port's queue
-management with a transmitter model, every frame sent whole checked against
-the earlier copies of its queue, directed cases and 30,000 random cycles of
-mask, mode and hold changes, link drops and flushes) and ``tb_crc`` for the
-CRC-32 against vectors from ``zlib.crc32``.
+overlapping traffic checked for order per context and per port, duplicates and the checker's row
+shadow), ``tb_ol_qm_shaper`` (the shapers of one port against a reference
+model every cycle under random charge reports, holds, link drops and
+parameter writes, then rate and burst over 10,000 frames of 64, 65, 71, 72,
+512 and 1,522 bytes), ``tb_ol_qm_order`` (one port's queue management with
+a transmitter model, every frame sent whole checked against the earlier
+copies of its queue, directed cases and 30,000 random cycles of mask, mode
+and hold changes, link drops and flushes), ``tb_ol_qm`` (directed cases of
+the cut-through copies of an express frame held behind a waiting
+preemptable copy of its port: decisions in consecutive cycles, a release by
+the head record, another queue, and the preemptable end record one or two
+cycles ahead of the express head record, with the copy order checked at
+each port) and ``tb_crc`` for the CRC-32 against vectors from
+``zlib.crc32``.
 
 Recovery cases
 --------------

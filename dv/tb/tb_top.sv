@@ -230,6 +230,7 @@ module tb_top;
   `include "ol_tb_tests_frag.svh"
   `include "ol_tb_tests_frer3.svh"
   `include "ol_tb_tests_adm2.svh"
+  `include "ol_tb_tests_order.svh"
   `include "ol_tb_cover.svh"
 
   // The design's registers hold unknown values until the synchronized reset
