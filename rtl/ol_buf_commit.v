@@ -158,8 +158,8 @@ module ol_buf_commit (
   endgenerate
 
   // order at a write slot: closeable express, closeable preemptable, open
-  // express, open preemptable; the final cell of an express frame behind an
-  // ended preemptable frame counts as open
+  // express, open preemptable; a cell of an express frame behind an ended
+  // preemptable frame counts as open
   wire express_close = |(cand_any & cand_first & express_hot);
   wire preempt_close = |(cand_any & cand_close & preempt_hot);
   wire express_any = |(cand_any & express_hot);

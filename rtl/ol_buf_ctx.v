@@ -172,7 +172,7 @@ module ol_buf_ctx #(
 
   // An express frame that starts while a preemptable frame of its port has
   // ended and not had its final cell decided is behind that frame, and its
-  // final cell yields to the preemptable closeable cells. Each staged cell
+  // cells yield to the preemptable closeable cells. Each staged cell
   // keeps the preemptable end count at its frame's start as its target.
   reg [2:0] pre_ended_reg;
   reg [2:0] pre_closed_reg;
@@ -206,7 +206,7 @@ module ol_buf_ctx #(
       cand_ok <= 1'b0;
     end else begin
       cand_close <= closeable;
-      cand_first <= closeable && !(is_final && head_behind);
+      cand_first <= closeable && !head_behind;
       cand_behind <= head_behind;
       cand_complete <= is_complete;
       cand_final <= is_final;

@@ -34,11 +34,11 @@ module ol_buf_commit_chk (
   assert property (@(posedge clk) disable iff (rst)
       own && !express_close && !preempt_close && express_any |-> pick_express);
 
-  // The final cell of an express frame that started after a preemptable frame
-  // of its port had ended goes after that frame's closeable cells, at the
-  // port's own slot and in a spare slot.
-  wire express_yield = |(cand_any & cand_final & cand_behind & express_hot);
-  wire spare_yield = |(cand_any & cand_final & cand_behind & spare_express_hot);
+  // A cell of an express frame that started after a preemptable frame of its
+  // port had ended goes after that frame's closeable cells, at the port's own
+  // slot and in a spare slot.
+  wire express_yield = |(cand_any & cand_behind & express_hot);
+  wire spare_yield = |(cand_any & cand_behind & spare_express_hot);
 
   a_behind_final_yields :
   assert property (@(posedge clk) disable iff (rst)
