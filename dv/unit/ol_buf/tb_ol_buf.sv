@@ -30,6 +30,7 @@ module tb_ol_buf;
   localparam int MIN_IDLE_WORDS = 3;
   localparam int ACCOUNT_DELAY = 8;
   localparam int STALL_LIMIT = 40000;
+  localparam int RELEASE_WAIT = 2 * 256 + 64;
   localparam int INIT_LIMIT = 2 * `OL_RESET_CYCLES;
 
   typedef enum int {
@@ -974,7 +975,11 @@ module tb_ol_buf;
         $fatal(1, "tb_ol_buf: stalled in phase %s", phase_name);
       end
     end
+    // A fanout-zero frame answered at its end is released one cell every two
+    // cycles after the frame is done here, 512 cycles for the longest one.
     repeat (200) @(negedge clk);
+    for (int wait_cycles = 0; wait_cycles < RELEASE_WAIT && free_cells != CELLS; wait_cycles++)
+      @(negedge clk);
     if (free_cells != CELLS) fail($sformatf("idle with free_cells %0d, expected %0d", free_cells, CELLS));
     if (!room) fail("idle without room");
     for (int p = 0; p < PORTS; p++)
