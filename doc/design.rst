@@ -351,11 +351,13 @@ frames can be staged). A staged express cell keeps its frame's mark and the
 end count at the frame's start, and the mark clears when as many final
 cells have been decided.
 
-While the express candidate is the final cell of a marked frame it ranks as
-an open cell, so the closeable cells of the preemptable context, the final
-cell of the frame ahead among them, go first at the port's own write slot
-and in spare slots. Complete cells of a marked frame keep their rank, which
-leaves its first commit where it would be without the mark. The end record
+Every cell of a marked frame ranks as an open cell, complete or final, so
+the closeable cells of the preemptable context, the final cell of the frame
+ahead among them, go first at the port's own write slot and in spare slots.
+The preemptable context receives nothing while the express frame arrives, so
+once those cells are committed no preemptable cell delays the express frame
+again, and its first commit comes no later than it would for an open first
+cell without the mark (see Cut-through latency). The end record
 of the preemptable frame, sent three cycles after its final cell is
 decided, therefore comes before the express frame's end record. The mark
 lasts while the preemptable frame's last cells wait for their slots, up to
@@ -417,18 +419,20 @@ start, the start word is offered up to 60 cycles after it entered instead of
 45 and the frame starts up to 15 cycles later. The words that entered with
 it are offered together with it, and the later ones within 43 cycles of
 their entry. ``rx_cut_short.186`` measured such a first commit at most 41
-cycles after the express start word entered. A final cell behind the
-preemptable frame (see Order behind a preemptable frame) moves the first
-commit of a one-cell express frame to the same third slot at the latest.
+cycles after the express start word entered. A marked express frame (see
+Order behind a preemptable frame) waits in the same way with a complete or
+final first cell, so its first commit also comes by the third slot at the
+latest, and its later cells are not delayed by preemptable cells.
 
-The budget does not hold when a preemptable cell is still staged after the
-express frame's first cell has become complete, which needs an express
-frame that preempted the preemptable one to have left a cell staged at its
-end, or a write slot that found no free cell. The complete express cell goes
-first and the preemptable cell takes the next slot, so a word of the
-express frame's second cell, or of its final cell behind the complete one,
-can be offered 61 cycles after it entered, and a cut-through copy at
-10 Gb/s can run dry. No test reaches this case.
+The budget does not hold for an express frame that preempts a preemptable
+frame when a closeable cell of that frame is still staged after the express
+frame's first cell has become complete, which needs an earlier express frame
+to have left the cell staged, or a write slot that found no free cell. The
+complete express cell goes first and the preemptable cell takes the next
+slot, so a word of the express frame's second cell can be offered 61 cycles
+after it entered, and a cut-through copy at 10 Gb/s can run dry. An express
+frame that starts after the preemptable frame has ended is marked and waits
+for all of its cells, so it never meets this case. No test reaches it.
 
 The head cell of a frame is taken ahead of its first commit. In the cycles
 between write decisions, one context whose first cell is open and not yet

@@ -395,10 +395,13 @@ proposal. The proposal was built with the fixes below.
        request of a later express frame of its port, so the express copies
        are released before its entry is in the pending list.
      - serious
-     - Recovery is to drop a held duplicate when the next frame of its
-       port, in either context, is decided, as the interface specification
-       states; until then the design description names the exception.
-     - none (listed in the known issues)
+     - Recovery drops a held duplicate when the next frame of its port, in
+       either context, is decided, as the interface specification states,
+       and sends its request first, so requests of one port reach queue
+       management in header order.
+     - ``frer_held_port`` (a held preemptable duplicate and the next express
+       frame of its port, the mirror case, and one context);
+       ``tb_ol_frer``; order per port asserted in the ``ol_frer`` checker
    * - B2
      - A preemptable and an express request of one port decided in
        consecutive cycles: a map formed from the registered list misses the
@@ -452,11 +455,16 @@ proposal. The proposal was built with the fixes below.
      - Moving an express frame's complete cells behind the preemptable
        frame's cells could delay its first commit.
      - moderate
-     - Only the express frame's final cell waits. The latency budget is
+     - Every cell of the express frame waits, so its later cells never
+       wait behind preemptable cells after its first commit, which a
+       cut-through copy at 10 Gb/s could not absorb. The latency budget is
        restated: with two preemptable cells left, the first commit comes by
-       the third slot after the preemptable end word.
-     - ``ct_latency``, ``rx_cut_short``; the case in which a preemptable
-       cell is left after the first express cell is complete is not tested
+       the third slot after the preemptable end word, as it already did for
+       an open first cell.
+     - ``ct_latency``, ``rx_cut_short``, ``mm_rx_order``; ``tb_ol_buf``
+       seeds 1 to 8 (not in the regression beyond seeds 1 and 2); the
+       commit rank asserted in the ``ol_buf_commit`` checker; the added
+       latency is not measured
    * - B9
      - A stored express frame followed by a cut-through one of the same
        context could be overtaken.
@@ -477,3 +485,62 @@ proposal. The proposal was built with the fixes below.
      - The interface specification (Forwarding) orders frames by the end of
        their last byte.
      - existing preemption tests
+
+Cells in use until the transmitter has finished
+-----------------------------------------------
+
+A proposal kept a cell in its port's cells in use until the transmitter has
+finished with the word that ends it, instead of until that word leaves the
+read engine's prefetch FIFO, so that the words in the transmitter's feeds
+stay counted (design description, Admission and queues, and Egress). The
+same reviewer read the requirements, the design description, the interface
+specification and the proposal. The proposal was built with the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - A1
+     - The host port has no transmitter, so nothing would report its cells
+       finished, and its count would never fall.
+     - serious
+     - The host deframer carries the marks and reports a cell when the beat
+       that holds its last byte is taken on ``m_axis``.
+     - ``adm_be_limit_host``; host traffic in every test with the
+       deframer's mark checker and the end-of-test check that every port
+       count is zero
+   * - A2
+     - A cell's mark can be lost where no output word holds the cell's last
+       byte: an empty end word of a cut-through frame, a runt whose last
+       bytes are removed with its R-TAG, a lane 4 start whose last bytes
+       leave a word later, an error word standing in for a late word.
+     - serious
+     - The read engine marks the eighth word of a cell or the frame's end
+       word when it enters the prefetch FIFO. The R-TAG editor moves a mark
+       to the next output word with the bytes it carries, an output word
+       can carry two marks, the emitter finishes a mark when the PCS takes
+       the word that holds the last byte, and a drained word finishes its
+       marks at once. The error word is never a pop and carries no mark.
+     - transmitter and host mark checkers (marks taken and not yet reported,
+       every cycle); end-of-test zero count check; ``rtag_edit``,
+       ``replay_rtag``, ``runts``, ``ct_latency``, ``tx_underrun``,
+       ``link_down_tx``
+   * - A3
+     - A two-bit report could overflow if a feed dropped several marked
+       words in one cycle.
+     - minor
+     - The report is three bits a channel, and a feed gives up at most one
+       word a cycle, which the checker asserts.
+     - transmitter mark checker
+   * - A4
+     - The proposal named no test.
+     - moderate
+     - A top-level test of a port stopped by hold and by withheld PCS
+       strobes.
+     - ``adm_be_limit_hold`` (limits 8 to 40, the preemptable channel held
+       or stopped, and the express channel stopped)

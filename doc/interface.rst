@@ -1147,8 +1147,8 @@ while ``MM_CTRL.rx_en`` is set.
 A preemptable frame is split only at a legal point: the fragment sent so far
 holds at least ``64 * (1 + add_frag_size) - 4`` bytes of the frame, its
 mCRC excluded, and at least 64 bytes of the frame remain, its FCS included,
-so the last fragment is at least a minimum-size mPacket.
-Bytes not yet received from a frame that is still arriving are not counted
+so the last fragment is at least a minimum-size mPacket. The bytes are those
+of the frame as sent, after R-TAG insertion or removal. Bytes not yet received from a frame that is still arriving are not counted
 as remaining. ``MM_CTRL.hold`` preempts the current preemptable frame at its
 next legal point and starts no preemptable data while it is set.
 
