@@ -33,7 +33,10 @@ its egress ports.
   channel. At 1 Gb/s the start word goes out on the buffer's promise that
   the first data word follows in time. A frame that ends bad after its
   start leaves with an inverted FCS on the ports where it has started and
-  is dropped where it has not.
+  is dropped where it has not. An express frame that starts right after a
+  preemptable frame of its port is stored and forwarded on the ports and
+  queues where that frame still waits for its end, so the two leave in the
+  order in which they ended.
 - Shared buffer with a fixed 18-slot wheel, three staging cells per
   context, head cells taken before the first commit, partial commits of
   open cells, a write bus to every read engine, two read channels per port,
@@ -186,23 +189,17 @@ or a feature not built yet.
   waits for that frame's last cells at the write slots: its start word can
   be offered up to 60 cycles after it entered the buffer instead of 45 (a
   frame cut short by the express start), which adds up to 15 cycles of
-  cut-through latency, and when a preemptable cell is still staged
-  after the express frame's first cell has become complete, a word of its
-  second or final cell can be offered 61 cycles after it entered, so a
-  10 Gb/s cut-through copy can run dry. Found by reasoning; no test reaches
-  the second case.
+  cut-through latency; no test measures this case. An express frame that
+  preempts a preemptable frame while a closeable cell of that frame is
+  still staged after the express frame's first cell has become complete
+  can have a word of its second cell offered 61 cycles after it entered,
+  so a 10 Gb/s cut-through copy can run dry. Found by reasoning; no test
+  reaches the second case.
 - A preemptable context's staging can need a fourth cell: a 129-byte
   preemptable frame split at ingress after its first cell by a two-cell
   express frame, whose cells take the port's next two write slots, followed
   by another preemptable frame (`tb_ol_buf` seed 5, not in the regression).
   Not reached by a top-level test.
-- A stopped egress port can leave one cell of its preemptable channel out
-  of its cells in use, because the transmitter's preemptable feed holds up
-  to ten words that the buffer cannot see, so `PORT_BE_LIMIT` admits one
-  copy more when preemptable copies are read ahead (`adm_be_limit_hold`
-  seeds 211 and 212 under hold and 214 with the PCS strobes withheld, one
-  copy over the limit in every round; the express channel of seed 213
-  admits exactly the limit).
 - A queue held back from the express channel while an earlier frame of it
   is outstanding on the preemptable channel lets lower express classes go
   first. Nothing holds back the other direction (a class that becomes
