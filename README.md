@@ -131,7 +131,7 @@ otherwise.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| regression in the simulator | 131 runs passed (unit benches and top-level tests), 0 failed, 2 listed known failures (`ct_latency_rtag.55`, `rx_cut_short.186`) | every test passes | `make test` |
+| regression in the simulator | 147 runs (unit benches and top-level tests): 146 passed, 0 failed, 1 listed known failure (`ct_latency_rtag.55`) | every test passes | `make test` |
 | Verilator subset | not run on this revision (its top-level build took 26 CPU-minutes to translate, then about 640 C++ files to compile); 19 of 19 at an earlier release | every test passes | `make test-vl` |
 | cut-through latency, every equal-rate port pair at every wheel phase (`ct_latency`) | 1 Gb/s 50, 2.5 Gb/s 64, 5 Gb/s 57, 10 Gb/s 54 cycles worst | at most 64 cycles | `make test` |
 | cut-through latency at the transmit strobe and wheel phase corners (`ct_latency_corner`) | 1 Gb/s 59, 2.5 Gb/s 64 cycles worst | at most 64 cycles | `make test` |
@@ -145,12 +145,12 @@ otherwise.
 | back-to-back 64-byte frames, egress rate against ingress line rate (`b2b64`) | 99.99% over the 2,000 frames of the test; 100.00% over 20,000 (`+b2b_frames=20000`) at an earlier release; the egress start lags its ingress start by 68 to 79 cycles throughout (first 69, last 78), so the shortfall is the measurement window | 100% | `make test` |
 | formal proofs (`doc/formal.rst`) | 9 of 9 pass, all unbounded: arbiter and least-recently-served bounds, shaper credit limits, MAC merge split rule with 64 bytes left, and two covers | every proof passes | `make formal` |
 | planted faults (mutants) killed by their test | 40 rows (deliberate test bugs, each applied to a copy of the RTL): 28 killed, 1 waived as equivalent, 11 survivors listed in `dv/mutants/known_survivors.txt` | 40 of 40, at most two waived | `make mutants` |
-| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_frer` -299.8 ps, `ol_rx` -223.6 ps, `ol_buf` -210.4 ps, `ol_qm` -60.0 ps, `ol_tx` -58.6 ps (an input port path), `ol_csr` +11.4 ps, `ol_cls` +158.6 ps | 0 ps or more | `make synth` |
-| worst setup slack by the layout estimate, the same run | +8.1 ps; 1,429,454 cells, 270,809 registers | 0 ps or more | `make synth` |
+| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_frer` -357.6 ps, `ol_rx` -236.0 ps, `ol_qm` -94.5 ps, `ol_csr` -37.4 ps, `ol_buf` -23.1 ps, `ol_tx` +10.1 ps, `ol_cls` +154.6 ps | 0 ps or more | `make synth` |
+| worst setup slack by the layout estimate, the same run | +3.5 ps; 1,439,098 cells, 271,849 registers | 0 ps or more | `make synth` |
 | unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_tx` and `ol_rx` pass every check (setup +53.7 and +338.9 ps at WC, no DRC violation, every net routed, equal to the RTL); `ol_qm` misses setup at WC by 15.4 ps on three endpoints, all nets routed, no DRC violation; `ol_frer` leaves 314 router DRC violations at one register file macro's pins; `ol_buf` misses setup at WC by 72.7 ps on 119 endpoints (TNS -2,964 ps), all nets routed, no DRC violation; `ol_csr` passed on RTL unchanged since | no negative slack, no violation, every net routed, equal | `make pnr` |
 | gate-level simulation of the whole synthesized netlist | `smoke` passes with its capture checks, and from unknown state every valid, ready and interrupt output is known and low from the third clock of reset | passes | `make pnr-gls` |
 | line and branch coverage of `rtl/` | not measured on this revision; last measured 82.1% of lines and 88.1% of branches, before MAC merge, recovery and shaping | 90% | `make coverage` |
-| CI time (`.ci/run` on a clean clone, 8 cores) | 21 minutes on a clean clone of this revision (the steps 1,262 s: test on five cores, lint, elab, formal and mutants beside it on three), every step passing | about half an hour | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, 8 cores) | 34 minutes on a clean clone of this revision's RTL and tests while two unit layouts and whole-design synthesis ran on the same machine (the steps 2,055 s: test 1,928 s on five cores, lint, elab, formal and mutants beside it on three), every step passing; 21 minutes on an idle machine at the previous release | about half an hour | `.ci/run` |
 
 ## Known issues
 
@@ -158,14 +158,14 @@ Each line is a failing test, a missed target, a weakness found by reasoning
 or a feature not built yet.
 
 - The clock is not met in whole-design synthesis (`make synth`, slow
-  corner, ideal clocks). Worst paths: `ol_frer` -299.8 ps (the decide
-  stage's sequence register into its record kind), `ol_rx` -223.6 ps (the
-  decoder's odd-word flag into the packer's check bytes), `ol_buf`
-  -210.4 ps (a context's pending read count into the release walker),
-  `ol_qm` -60.0 ps (a shaper's credit loop), `ol_tx` -58.6 ps (the
-  transmit ready input to the gap counter, a port path). The layout
-  estimate meets the clock with +8.1 ps, and figures of units whose RTL did
-  not change have moved by up to 250 ps between runs. This is the sixth
+  corner, ideal clocks). Worst paths: `ol_frer` -357.6 ps (the decide
+  stage's sequence register into the state RAM's write data), `ol_rx`
+  -236.0 ps (the reassembly's rest flags into the hold-back FIFO), `ol_qm`
+  -94.5 ps (the request register into a port's descriptor free count),
+  `ol_csr` -37.4 ps (a byte counter's add), `ol_buf` -23.1 ps (a context's
+  candidate flag into another context's progress register). The layout
+  estimate meets the clock with +3.5 ps, and figures of units whose RTL did
+  not change have moved by up to 250 ps between runs. This is the seventh
   whole-design attempt.
 - Unit layouts (`make pnr`): `ol_qm` misses setup at WC by 15.4 ps on three
   endpoints, the preemptable selector's request register fed from the
