@@ -139,10 +139,10 @@ Results
 The figures below were measured by ``make pnr-UNIT`` on the present RTL,
 with the flow on 2 cores (``PNR_CORES``), 3 for ``ol_qm`` and ``ol_buf``,
 while the machine ran other work. Run times are wall-clock times of the
-whole flow to GDS under that load, and memory is the peak of the largest
-single process. Slacks are in ps after extraction, as worst slack and total
-negative slack (TNS). ``ol_csr`` was laid out on RTL that has not changed
-since, with a 2 um macro halo. ``ol_cls`` has not been laid out.
+whole flow to GDS, or to the step where it stopped, under that load, and
+memory is the peak of the largest single process. Slacks are in ps after extraction, as worst slack and total
+negative slack (TNS). ``ol_rx`` was laid out on RTL that has not changed
+since. ``ol_cls`` has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -157,23 +157,23 @@ since, with a 2 um macro halo. ``ol_cls`` has not been laid out.
      - equivalence
      - layout run time, peak memory
    * - ``ol_csr``
-     - 56,772
-     - +121.4 / +415.0
-     - +56.8 / +22.4
+     - 57,208
+     - +217.3 / +495.8
+     - +57.7 / +23.0
      - 0
      - 0
-     - 74,593 of 74,593
-     - equal (1.8 min)
-     - 18.4 min, 0.98 GB
-   * - ``ol_tx``
-     - 16,875
-     - +53.7 / +425.9
-     - +67.4 / +25.1
-     - 0
-     - 0
-     - 20,296 of 20,296
+     - 77,496 of 77,496
      - equal
-     - 4.3 min, 0.47 GB
+     - 3.4 min, 1.0 GB
+   * - ``ol_tx``
+     - 17,294
+     - +82.0 / +444.4
+     - +75.2 / +19.6
+     - 0
+     - 0
+     - 21,136 of 21,136
+     - equal
+     - 0.9 min, 0.47 GB
    * - ``ol_rx``
      - 17,496
      - +338.9 / +547.3
@@ -184,45 +184,47 @@ since, with a 2 um macro halo. ``ol_cls`` has not been laid out.
      - equal
      - 3.5 min, 0.47 GB
    * - ``ol_frer``
-     - 44,140 (4 fakeregfile_128x64, 1 fakeram7_256x256)
-     - +110.6 / +422.5
-     - +45.4 / +34.4
+     - 44,403 (4 fakeregfile_128x64, 1 fakeram7_256x256)
+     - +185.3 / +474.3
+     - +48.7 / +30.0
      - 0
-     - 314
-     - 51,833 of 51,833
-     - not run, the report check stops first
-     - 3.4 min, 0.90 GB
+     - 944
+     - 51,635 of 51,635
+     - equal, run by hand after the report check stopped the target
+     - 6.2 min, 1.0 GB
    * - ``ol_qm``
-     - 608,458 (18 fakeram7_2048x39)
-     - -15.4 / +410.1
-     - +57.6 / +4.4
-     - -23.9 at WC, 3 endpoints
+     - 614,706 (18 fakeram7_2048x39)
+     - -22.9 / +423.5
+     - +59.9 / +5.9
+     - -499.3 at WC, 48 endpoints
      - 0
-     - 758,452 of 758,452
-     - not decided: run by hand after the report check stopped ``make
-       pnr-ol_qm``, it ended at its one-hour budget with 88,834 compare
-       points open
-     - 34.3 min, 8.1 GB
+     - 762,945 of 762,945
+     - equal, run by hand after the report check stopped the target (55
+       min)
+     - 43.7 min, 8.2 GB
    * - ``ol_buf``
-     - 331,578 (32 fakeram7_256x256, 4 fakeram7_2048x39, 2 fakeregfile_128x64)
-     - -72.7 / +367.6
-     - +44.0 / +6.0
-     - -2,964.1 at WC, 119 endpoints
-     - 0
-     - 496,792 of 496,792
-     - not run, the report check stops first
-     - 45.0 min, 6.2 GB
+     - 332,507 (32 fakeram7_256x256, 4 fakeram7_2048x39, 2 fakeregfile_128x64)
+     - not reported: the final report stopped at extraction, which refuses
+       a layout with shorts; +8.9 at WC after global route
+     - not reported
+     - not reported
+     - 474, 4 of them shorts
+     - the router left the 474 violations open
+     - equal, run by hand after the flow stopped
+     - 41.8 min, 6.2 GB
 
-``ol_frer`` fails on router DRC alone. Every violation is on M4 at the pin
-edge of one register file macro, between a signal wire and the power grid.
-With a 2 um halo the first attempt left 678 violations at the abutting pin
-edges of two macro columns; with 5 um the second left 314 at one macro. The
-``ol_qm`` misses are the preemptable selector's request registers of ports
-1 and 7, on paths from the ``cfg_pre_mask`` input. Hold repair at the input
-(minimum delay 0 ps) put about 400 ps of buffers on them. ``ol_buf`` misses
-setup at WC on 119 endpoints, worst in the staging cells' bad and final
-flags and data of the ingress contexts and in the read engines' descriptor
-FIFOs, the paths that whole-design synthesis also shows failing.
+``ol_frer`` and ``ol_buf`` fail on router DRC at the pin edge of a
+register file macro (fakeregfile_128x64). Every violation of each lies on
+one vertical line at that edge, on M4 with a few on M5 and M6, between
+signal wires at the macro's pins and the power grid or each other. The
+router stopped after seven rounds in which the count no longer fell. In
+``ol_frer`` this is the third layout with the fault (678 violations with a
+2 um halo, 314 and now 944 with 5 um), and it moved between the macros of
+the unit from run to run. ``ol_buf`` showed no violation in its earlier
+layout of other RTL and the same settings. The ``ol_qm`` misses are the
+preemptable selector's request registers, on paths from the
+``cfg_pre_mask`` input, which hold repair at the input (minimum delay
+0 ps) lengthens by about 400 ps of buffers, as in the earlier layout.
 
 The minimum port delay of 0 ps costs hold buffers at the inputs: in
 ``ol_csr`` repair before routing inserted 9,930 of them (11.7% more cell
@@ -234,7 +236,7 @@ is known.
 Gate-level simulation
 ---------------------
 
-The synthesized netlist of the whole switch (1,429,454 cells) runs in the
+The synthesized netlist of the whole switch (1,439,098 cells) runs in the
 simulator with the PDK's cell models and specify blocks off, so cell delays
 are zero (``make pnr-gls``). It runs without the bound checkers, which look
 inside the RTL's modules, and with ``OL_GATE_LEVEL`` defined, which leaves
@@ -249,7 +251,7 @@ cannot run there). Both runs start with every register unknown.
      - run time, peak memory
    * - ``smoke``, seed 1, with the capture checks of the regression
      - passed
-     - 104 s of simulation
+     - 92 s of simulation
    * - reset bench: ``rst`` held for four cycles, then 5,000 cycles with
        idle inputs
      - passed: every ``valid``, ``ready`` and ``irq`` output low from the
@@ -264,11 +266,12 @@ them instead.
 Open items
 ----------
 
-- ``ol_qm`` and ``ol_buf`` miss setup at WC by 15.4 ps and 72.7 ps, and
-  ``ol_frer`` leaves router DRC violations, as described under Results.
-  The report check stops ``make pnr-UNIT`` before the equivalence check,
-  so the routed netlists of ``ol_buf`` and ``ol_frer`` were not checked,
-  and a check of ``ol_qm``'s run by hand did not decide within its budget.
+- ``ol_qm`` misses setup at WC by 22.9 ps, and ``ol_frer`` and ``ol_buf``
+  leave router DRC violations, as described under Results. The report
+  check, or for ``ol_buf`` the flow's final report, stops ``make
+  pnr-UNIT`` before the equivalence check, so the routed netlists of
+  ``ol_frer``, ``ol_buf`` and ``ol_qm`` were proved equal by the same check
+  run by hand.
 - ``ol_cls`` (127,907 cells) has not been laid out.
 - The units were laid out on their own, with port delays in place of their
   neighbours. The top-level connection of the units, a top-level clock tree

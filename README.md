@@ -147,10 +147,10 @@ otherwise.
 | planted faults (mutants) killed by their test | 40 rows (deliberate test bugs, each applied to a copy of the RTL): 28 killed, 1 waived as equivalent, 11 survivors listed in `dv/mutants/known_survivors.txt` | 40 of 40, at most two waived | `make mutants` |
 | worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_frer` -357.6 ps, `ol_rx` -236.0 ps, `ol_qm` -94.5 ps, `ol_csr` -37.4 ps, `ol_buf` -23.1 ps, `ol_tx` +10.1 ps, `ol_cls` +154.6 ps | 0 ps or more | `make synth` |
 | worst setup slack by the layout estimate, the same run | +3.5 ps; 1,439,098 cells, 271,849 registers | 0 ps or more | `make synth` |
-| unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_tx` and `ol_rx` pass every check (setup +53.7 and +338.9 ps at WC, no DRC violation, every net routed, equal to the RTL); `ol_qm` misses setup at WC by 15.4 ps on three endpoints, all nets routed, no DRC violation; `ol_frer` leaves 314 router DRC violations at one register file macro's pins; `ol_buf` misses setup at WC by 72.7 ps on 119 endpoints (TNS -2,964 ps), all nets routed, no DRC violation; `ol_csr` passed on RTL unchanged since | no negative slack, no violation, every net routed, equal | `make pnr` |
+| unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_tx` and `ol_csr` pass every check (setup +82.0 and +217.3 ps at WC, no DRC violation, every net routed, equal to the RTL); `ol_qm` misses setup at WC by 22.9 ps on 48 endpoints, all nets routed, no DRC violation; `ol_frer` leaves 944 router DRC violations at one register file macro's pins; `ol_buf` leaves 474 (4 of them shorts) at one register file macro's pins, so its final timing was not reported (+8.9 ps at WC after global route); the routed netlists of these three were proved equal to the RTL by the check run by hand; `ol_rx` passed on RTL unchanged since | no negative slack, no violation, every net routed, equal | `make pnr` |
 | gate-level simulation of the whole synthesized netlist | `smoke` passes with its capture checks, and from unknown state every valid, ready and interrupt output is known and low from the third clock of reset | passes | `make pnr-gls` |
 | line and branch coverage of `rtl/` | not measured on this revision; last measured 82.1% of lines and 88.1% of branches, before MAC merge, recovery and shaping | 90% | `make coverage` |
-| CI time (`.ci/run` on a clean clone, 8 cores) | 34 minutes on a clean clone of this revision's RTL and tests while two unit layouts and whole-design synthesis ran on the same machine (the steps 2,055 s: test 1,928 s on five cores, lint, elab, formal and mutants beside it on three), every step passing; 21 minutes on an idle machine at the previous release | about half an hour | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, 8 cores) | 26 minutes on a clean clone of this revision's RTL and tests while one equivalence check ran beside it (the steps 1,541 s: test on five cores, lint, elab, formal and mutants beside it on three), every step passing; an earlier run of the same RTL and tests took 34 minutes while two unit layouts and whole-design synthesis ran beside it | about half an hour | `.ci/run` |
 
 ## Known issues
 
@@ -167,20 +167,20 @@ or a feature not built yet.
   estimate meets the clock with +3.5 ps, and figures of units whose RTL did
   not change have moved by up to 250 ps between runs. This is the seventh
   whole-design attempt.
-- Unit layouts (`make pnr`): `ol_qm` misses setup at WC by 15.4 ps on three
-  endpoints, the preemptable selector's request register fed from the
+- Unit layouts (`make pnr`): `ol_qm` misses setup at WC by 22.9 ps on 48
+  endpoints, the preemptable selector's request registers fed from the
   `cfg_pre_mask` input, a path that the hold padding of the 0 ps minimum
-  input delay lengthens by about 400 ps of buffers. `ol_frer` leaves 314
-  router DRC violations (M4 spacing between the pins of one register file
-  macro and the power grid) in the second attempt, 678 in the first with a 2
-  um halo. `ol_buf` misses setup at WC by 72.7 ps on 119 endpoints (staging
-  flags and data of the ingress contexts, read engine descriptor FIFOs). The
-  report check stops the target before the equivalence check, so the routed
-  netlists of these three were not proved equal; a check of `ol_qm`'s, run
-  by hand, ended at its one-hour budget undecided. `ol_cls` was not laid
-  out, and `ol_csr` passed on RTL unchanged since. Unit ports are timed with
-  30% of the period for the logic outside and a 0 ps minimum delay. No
-  release is tagged.
+  input delay lengthens by about 400 ps of buffers. `ol_frer` leaves 944
+  router DRC violations and `ol_buf` 474, 4 of them shorts, each on one
+  line at the pin edge of a register file macro (fakeregfile_128x64),
+  between signal wires at its pins and the power grid; this is the third
+  `ol_frer` layout with the fault (678 and 314 before), and `ol_buf`'s
+  extraction refused the shorts, so its final timing was not reported.
+  The report check, or for `ol_buf` the flow's final report, stops the
+  target before the equivalence check; run by hand, it proved the routed
+  netlists of `ol_frer`, `ol_buf` and `ol_qm` equal to the RTL. `ol_cls`
+  was not laid out, and `ol_rx` passed on RTL unchanged since. Unit ports are timed with 30% of the period for the logic outside
+  and a 0 ps minimum delay. No release is tagged.
 - Cut-through latency on an R-TAG removal port misses 64 cycles at 2.5 and
   1 Gb/s (`ct_latency_rtag.55`, after two attempts): such a copy needs each
   word one word time later. Giving it the early start promise without an
