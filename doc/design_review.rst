@@ -426,7 +426,9 @@ proposal. The proposal was built with the fixes below.
      - moderate
      - The interface specification (Forwarding) allows a stored copy for an
        express frame that starts less than 340 cycles after the end of a
-       preemptable frame of its port, on the ports and queues they share.
+       preemptable frame of its port, on the ports and queues they share
+       where that frame has not started when the express frame's header word
+       is received.
      - ``rx_cut_short.186``
    * - B5
      - A release by an end record could be overtaken in ``ol_qm_port`` by a

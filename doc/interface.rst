@@ -289,9 +289,10 @@ preemptable (see MAC merge). Every other copy is stored and forwarded. A
 copy of an express frame that starts on its ingress port less than 340
 cycles after the end of a preemptable frame of that port may also be stored
 and forwarded, on an egress port to which that preemptable frame goes in the
-same queue, so that the two keep their arrival order there. An express frame
-of this kind that ends bad leaves that port stomped or not at all, and
-either is correct.
+same queue and where that preemptable frame has not started when the express
+frame's header word is received, so that the two keep their arrival order
+there. An express frame of this kind that ends bad leaves that port stomped
+or not at all, and either is correct.
 
 Learning writes {SA, VID} to port ``i`` after a good frame ends, when
 ``PORT_CTRL.learn_en`` of port ``i`` is set and the SA is unicast. A learn
