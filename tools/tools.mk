@@ -25,3 +25,7 @@ GLS_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7s
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_RESET_CMD = poppy sim -nospecify -f $(GLS_DIR)/netlist.f $(GLS_RESET_TB) \
 	--top ol_gls_reset_tb --seed 1
+
+# equivalence of a mutated RTL copy with the RTL from reset, by eqcheck; the
+# mutant runner fills in the braces
+MUTANT_EQ_CMD = sh tools/eqcheck_mutant.sh {top} {out} {golden} {mutant} {budget} {params} -- $(MACRO_LIBS)
