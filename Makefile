@@ -179,9 +179,11 @@ formal:
 	mkdir -p $(FORMAL_DIR)
 	$(PYTHON) dv/formal/run.py --out $(FORMAL_DIR) -j $(FORMAL_JOBS)
 
+# MUTANT_IDS=1,2 runs only those rows
 mutants:
 	mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_TEMPLATE)" --out $(BUILD)/mutants -j $(JOBS)
+	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_TEMPLATE)" --eq-cmd "$(MUTANT_EQ_CMD)" \
+		--out $(BUILD)/mutants -j $(JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 clean:
 	rm -rf $(BUILD) obj_dir
