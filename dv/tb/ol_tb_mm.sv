@@ -91,6 +91,7 @@ package ol_tb_mm_pkg;
     // fault injection by fragment index, -1 for none
     int bad_mcrc_fragment = -1;
     int bad_count_fragment = -1;
+    int bad_frame_fragment = -1;
     int lost_fragment = -1;
     int pause_after_fragment = -1;
     // the switch is expected to forward it
@@ -650,9 +651,11 @@ module ol_tb_mm_tx #(
       push(0, SMD_S[current_count], current);
     end else begin
       int count = (fragment_index - 1) % 4;
+      int frame = current_count;
       if (fragment_index == current.bad_count_fragment) count = (count + 2) % 4;
+      if (fragment_index == current.bad_frame_fragment) frame = (frame + 2) % 4;
       preamble(current, !current_started, 5);
-      push(0, SMD_C[current_count], current);
+      push(0, SMD_C[frame], current);
       push(0, FRAG_COUNT[count], current);
     end
     fragment_start = offset;
@@ -671,7 +674,8 @@ module ol_tb_mm_tx #(
     terminate(m, final_fragment, final_fragment ? m.frame.extra_gap : 0);
     m.mpackets_out++;
     if (final_fragment) m.out_whole = 1;
-    if (m.bad_mcrc_fragment >= 0 || m.bad_count_fragment >= 0 || m.lost_fragment >= 0) lanes[$].corrupt = 1;
+    if (m.bad_mcrc_fragment >= 0 || m.bad_count_fragment >= 0 || m.bad_frame_fragment >= 0 || m.lost_fragment >= 0)
+      lanes[$].corrupt = 1;
     in_body = 0;
     if (fragment_index == m.pause_after_fragment) mm_partner_hold[PORT] = 1;
     fragment_index++;

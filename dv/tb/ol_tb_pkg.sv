@@ -1240,6 +1240,7 @@ package ol_tb_pkg;
   int pcs_rx_phase[NUM_LINE];
   int pcs_tx_phase[NUM_LINE];
   bit pcs_link[NUM_LINE];
+  bit pcs_rx_noise[NUM_LINE];
   bit talker_abort[NUM_LINE];
   longint host_last_accept;
   int talker_busy[NUM_PORTS];

@@ -895,6 +895,7 @@ task automatic run_test(string name);
       if (!found) run_frer3_test(name, found);
       if (!found) run_adm2_test(name, found);
       if (!found) run_order_test(name, found);
+      if (!found) run_rx2_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

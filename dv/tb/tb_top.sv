@@ -106,6 +106,8 @@ module tb_top;
     logic rx_valid;
     logic tx_ready;
     logic link;
+    logic [63:0] gap_data;
+    logic [7:0] gap_ctrl;
     logic [63:0] talker_data;
     logic [7:0] talker_ctrl;
     logic [63:0] partner_data;
@@ -117,7 +119,9 @@ module tb_top;
         .clk(clk),
         .rx_valid(rx_valid),
         .tx_ready(tx_ready),
-        .link_up(link)
+        .link_up(link),
+        .gap_data(gap_data),
+        .gap_ctrl(gap_ctrl)
     );
 
     ol_tb_talker #(
@@ -140,9 +144,12 @@ module tb_top;
         .ctrl(partner_ctrl)
     );
 
-    // the MAC merge partner takes the port over when a test turns it on
-    assign s_rx_data[64*p+:64] = mm_partner_on[p] ? partner_data : talker_data;
-    assign s_rx_ctrl[8*p+:8] = mm_partner_on[p] ? partner_ctrl : talker_ctrl;
+    // the MAC merge partner takes the port over when a test turns it on, and
+    // with gap noise on the PCS fills the cycles between strobes with junk
+    assign s_rx_data[64*p+:64] = (pcs_rx_noise[p] && !rx_valid) ? gap_data :
+        mm_partner_on[p] ? partner_data : talker_data;
+    assign s_rx_ctrl[8*p+:8] = (pcs_rx_noise[p] && !rx_valid) ? gap_ctrl :
+        mm_partner_on[p] ? partner_ctrl : talker_ctrl;
 
     ol_tb_listener #(
         .PORT(p)
@@ -231,6 +238,7 @@ module tb_top;
   `include "ol_tb_tests_frer3.svh"
   `include "ol_tb_tests_adm2.svh"
   `include "ol_tb_tests_order.svh"
+  `include "ol_tb_tests_rx2.svh"
   `include "ol_tb_cover.svh"
 
   // The design's registers hold unknown values until the synchronized reset
