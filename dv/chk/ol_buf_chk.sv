@@ -36,6 +36,11 @@ module ol_buf_chk (
     input [`OL_PORTS*`OL_CELL_CNT_W-1:0] port_cells,
     input [                `OL_CELLS-1:0] free_map,
     input [                         3:0] ready_count,
+    input                                search_valid,
+    input                                search_found,
+    input [                        63:0] flight1,
+    input [                        63:0] flight2,
+    input [                        63:0] flight3,
     input [             2*`OL_PORTS-1:0] done_valid,
     input [             2*`OL_PORTS-1:0] done_grant,
     input [             2*`OL_PORTS-1:0] cell_drained,
@@ -137,6 +142,17 @@ module ol_buf_chk (
   a_free_count_exact :
   assert property (@(posedge clk) disable iff (rst)
       free_cells == $countones(free_map) + ready_count);
+
+  // A search reads only a group that showed a free cell and has no pick in
+  // flight, so it always finds one. An empty search leaves the ready queue a
+  // cell short.
+  a_search_finds_cell :
+  assert property (@(posedge clk) disable iff (rst) search_valid |-> search_found);
+
+  // each flight register marks the group of at most one search
+  a_flight_onehot :
+  assert property (@(posedge clk) disable iff (rst)
+      $onehot0(flight1) && $onehot0(flight2) && $onehot0(flight3));
 
   // Done cells: the arbiter accepts every cycle with a request, so a channel
   // waits at most one grant to each other channel.
