@@ -419,6 +419,21 @@ Top-level tests
        recovery counter set and shaper reads its reset value, the old FDB
        addresses are gone, and later traffic, including frames to the old
        stream and FDB addresses, is forwarded as the reference model says
+   * - ``rx_gap_noise``
+     - ports paired at 10, 5, 2.5 and 1 Gb/s with junk on the receive bus
+       in every cycle without ``s_rx_valid``: lane 4 starts with good and
+       broken preambles, lane 0 starts, terminates and random words.
+       Express frames go both ways, then split preemptable frames come
+       from the MAC merge partner on ports 0 and 6. Every frame is
+       delivered once and in order, and no MAC merge SMD error is counted
+   * - ``mm_frame_count``
+     - an 800-byte preemptable frame split at 100, 300 and 500 bytes whose
+       SMD-C carries another frame count at its first, second and third
+       continuation, each followed by a good split preemptable frame and
+       an express frame. The bad frame is discarded and counted in
+       ``MM_ASSY_ERR`` and ``MM_SMD_ERR``, the next frames are delivered,
+       and ``RX_FCS_ERR``, ``RX_CODE_ERR``, ``RX_DROP`` and ``RX_RUNT``
+       change exactly as the interface specification says
    * - ``rx_cut_short``
      - frames of 64 to 1,517 bytes without a terminate, cut short by the
        next start, with their last byte in each of the lanes 0 to 7 (one
@@ -617,9 +632,36 @@ with an error, the test's own pass line is missing, the testbench's cycle
 watchdog fires or, for a top-level test, a capture check of the regression
 fails. A build error or a wall-clock time-out is never a kill. The runner
 refuses a test whose pass line differs from the one its testbench prints.
-A survivor needs a new test, a waiver in ``dv/mutants/waivers.txt`` (at
-most two, each shown equivalent), or a line with its reason in
-``dv/mutants/known_survivors.txt``, which is a known issue.
+
+A row whose test column names a proof line of ``dv/mutants/tests.txt`` is
+decided by the equivalence check instead: the mutated copy is compared
+with the RTL from one reset tick, with every input free after it, at the
+named module and at each parameter value that the design gives it. It is
+proved equivalent when every check says so, and a survivor when one finds
+a difference. A check that gives no answer fails the run. A survivor needs
+a new test, a proof, a waiver in ``dv/mutants/waivers.txt`` (at most two,
+each shown equivalent) or a line with its reason in
+``dv/mutants/known_survivors.txt``, which is a known issue. A row that is
+killed or proved while it is still waived or listed also fails the run,
+so that both lists stay true. ``make mutants MUTANT_IDS=12,27`` runs only
+the rows named.
+
+On this revision the table has 42 rows. Rows 23, 26 and 37 are proved
+equivalent at ``ol_qm_port``, ``ol_tx_feed`` (at both depths that
+``ol_tx`` uses) and ``ol_rx_dec``. Row 23 was waived before on a reading
+of the code alone, and the waiver list is now empty. Rows 33 and 38 are
+killed by ``mm_frame_count`` and ``rx_gap_noise``. Rows 12 and 27 are
+killed in ``tb_ol_buf`` by two checker assertions, that every free-list
+search finds a cell and that each in-flight register marks at most one
+group, since neither fault changes what leaves ``ol_buf`` beyond which
+cell numbers are handed out. Rows 11 and 19 had left the table when the
+transmit and receive RTL was rewritten and are back with their first
+faults: row 19 on the same line, and row 11 on the line that now gives
+the frame-done flag of a frame whose end spills into the next word, with
+the flag inverted as before. Row 11 is killed by ``size_sweep``. No row
+has been redrawn and no fault rewritten; the other edits since the first
+draw moved rows to the lines that ``ol_buf``'s split left them on, or
+named another test.
 
 ``dv/mutants/draw.py`` draws the lines with shuf, half from control logic
 and half from datapath logic, and gives each the first operator of its

@@ -144,7 +144,7 @@ otherwise.
 | stream frames lost with eight line ports receiving back-to-back 65-byte frames at 10 Gb/s and the host port saturated (`loss_b2b65`) | none lost; best-effort copies refused are counted in `ADM_DROP` | none lost | `make test` |
 | back-to-back 64-byte frames, egress rate against ingress line rate (`b2b64`) | 99.99% over the 2,000 frames of the test; 100.00% over 20,000 (`+b2b_frames=20000`) at an earlier release; the egress start lags its ingress start by 68 to 79 cycles throughout (first 69, last 78), so the shortfall is the measurement window | 100% | `make test` |
 | formal proofs (`doc/formal.rst`) | 9 of 9 pass, all unbounded: arbiter and least-recently-served bounds, shaper credit limits, MAC merge split rule with 64 bytes left, and two covers | every proof passes | `make formal` |
-| planted faults (mutants) killed by their test | 40 rows (deliberate test bugs, each applied to a copy of the RTL): 28 killed, 1 waived as equivalent, 11 survivors listed in `dv/mutants/known_survivors.txt` | 40 of 40, at most two waived | `make mutants` |
+| planted faults (mutants) killed by their test or proved equivalent | 42 rows (deliberate test bugs, each applied to a copy of the RTL): 33 killed, 3 proved equivalent from reset, none waived, 6 survivors listed in `dv/mutants/known_survivors.txt` | every row, at most two waived | `make mutants` |
 | worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_frer` -357.6 ps, `ol_rx` -236.0 ps, `ol_qm` -94.5 ps, `ol_csr` -37.4 ps, `ol_buf` -23.1 ps, `ol_tx` +10.1 ps, `ol_cls` +154.6 ps | 0 ps or more | `make synth` |
 | worst setup slack by the layout estimate, the same run | +3.5 ps; 1,439,098 cells, 271,849 registers | 0 ps or more | `make synth` |
 | unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_tx` and `ol_csr` pass every check (setup +82.0 and +217.3 ps at WC, no DRC violation, every net routed, equal to the RTL); `ol_qm` misses setup at WC by 22.9 ps on 48 endpoints, all nets routed, no DRC violation; `ol_frer` leaves 944 router DRC violations at one register file macro's pins; `ol_buf` leaves 474 (4 of them shorts) at one register file macro's pins, so its final timing was not reported (+8.9 ps at WC after global route); the routed netlists of these three were proved equal to the RTL by the check run by hand; `ol_rx` passed on RTL unchanged since | no negative slack, no violation, every net routed, equal | `make pnr` |
@@ -243,12 +243,20 @@ or a feature not built yet.
   the CI budget. The covergroups of the test plan's cover points exist, but
   shaper limits reached are not sampled, and no run has yet shown which
   bins are hit.
-- Eleven mutants survive every test tried (`dv/mutants/known_survivors.txt`):
-  six reset values, three receive decoder conditions, a free list compare
-  and the FDB hash's shifted-in bit. The five receive survivors and the
-  transmit feed's also survive the new tests `rx_cut_short` and
-  `rx_oversize_ct`. Each needs a test that kills it or a proof that it is
-  equivalent.
+- Six mutants survive (`dv/mutants/known_survivors.txt`): the FDB hash's
+  shifted-in bit (14, a changed hash that only moves bucket placement),
+  and five reset values, of the stream match valid flag (7), the buffer's staging final flags (21), and the receive decoder's
+  preemptable and odd-word flags and the packer's truncation flag (39, 19,
+  42). For 19, 39 and 42 the equivalence check at their own module finds a
+  difference with free inputs, and no test or proof at an enclosing module
+  has decided them. Row 21 is equivalent inside `ol_buf` by a reading of
+  the code, but the equivalence check of `ol_buf` gives no answer in
+  600 s, so it is not waived. Rows 12 and 27 are caught only by checker
+  assertions inside `ol_buf`, since neither fault changes what leaves it
+  beyond the cell numbers handed out. The same-group bypass of the free
+  list that row 12 changes is never used, because the in-flight masks
+  already keep a group out of the search while its picks are in flight
+  (no use in 69,674 searches of `tb_ol_buf` seed 1).
 - The free cell list, the read counts and the linked-list queues are not
   formally proved: they have no size parameter, and the full-size proofs
   do not fit the time budget. Their rules are checked by assertions in
