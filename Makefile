@@ -183,7 +183,7 @@ formal:
 mutants:
 	mkdir -p $(BUILD)/mutants
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_TEMPLATE)" --eq-cmd "$(MUTANT_EQ_CMD)" \
-		--out $(BUILD)/mutants -j $(JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+		--out $(BUILD)/mutants -j $(JOBS) --timeout 2400 $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 clean:
 	rm -rf $(BUILD) obj_dir
