@@ -51,8 +51,9 @@ module ol_cls_learn (
   wire                           push_host;
   reg     [       `OL_LRN_W-1:0] moved_lrn;
   reg                            host_seen_reg;
+  reg     [       `OL_MAC_W-1:0] host_mac_reg;
+  reg     [       `OL_VID_W-1:0] host_vid_reg;
   wire    [`OL_FDB_BUCKET_W-1:0] host_bucket;
-  reg     [`OL_FDB_BUCKET_W-1:0] host_bucket_reg;
   wire    [`OL_FDB_BUCKET_W-1:0] learn_bucket;
   wire    [            OP_W-1:0] in_op;
   wire    [            OP_W-1:0] out_op;
@@ -115,8 +116,8 @@ module ol_cls_learn (
 
   // A host command waits until every learn that arrived before it is in the
   // queue, so the write engine sees both in arrival order. It is also taken
-  // no earlier than its second cycle, when the hash of its stable address
-  // is in a register.
+  // no earlier than its second cycle, when its stable address is in a
+  // register and hashed from there.
   always @(posedge clk) begin
     if (rst) begin
       host_seen_reg <= 1'b0;
@@ -126,12 +127,13 @@ module ol_cls_learn (
   end
 
   always @(posedge clk) begin
-    host_bucket_reg <= host_bucket;
+    host_mac_reg <= fdb_cmd_mac;
+    host_vid_reg <= fdb_cmd_vid;
   end
 
   ol_cls_hash u_host_hash (
-      .mac   (fdb_cmd_mac),
-      .vid   (fdb_cmd_vid),
+      .mac   (host_mac_reg),
+      .vid   (host_vid_reg),
       .bucket(host_bucket)
   );
 
@@ -145,7 +147,7 @@ module ol_cls_learn (
   );
 
   assign in_op = push_host ?
-      {fdb_cmd_op, fdb_cmd_mac, fdb_cmd_vid, fdb_cmd_port, fdb_cmd_static, host_bucket_reg} :
+      {fdb_cmd_op, fdb_cmd_mac, fdb_cmd_vid, fdb_cmd_port, fdb_cmd_static, host_bucket} :
       {OP_LEARN, moved_lrn[`OL_LRN_SA], moved_lrn[`OL_LRN_VID], moved_lrn[`OL_LRN_PORT], 1'b0,
        learn_bucket};
 
