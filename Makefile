@@ -111,7 +111,7 @@ synth:
 # its own top, and its routed netlist is checked against the RTL; the whole
 # netlist runs the smoke test and a reset from unknown state
 PNR_UNITS := ol_csr ol_buf ol_cls ol_qm ol_frer ol_rx ol_tx
-PNR_CORES ?= 2
+PNR_CORES ?= $(JOBS)
 PNR_DIR = $(BUILD)/pnr
 EQ_DIR = $(BUILD)/eq
 GLS_DIR = $(BUILD)/gls

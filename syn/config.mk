@@ -13,6 +13,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 5 5
 
+# the router reaches macro pins along their own layer, never by a via
+export POST_PDN_TCL = $(DESIGN_DIR)/macro_pins.tcl
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
