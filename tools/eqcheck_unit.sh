@@ -1,6 +1,7 @@
 #!/bin/sh
 # equivalence of a unit's routed netlist with its RTL, by eqcheck
 # usage: eqcheck_unit.sh TOP NETLIST STAGES_DIR OUT_DIR FILE_LIST LIBERTY_FILES...
+# EQ_THREADS sets the search threads (2 unless given)
 set -e
 top=$1
 netlist=$2
@@ -37,7 +38,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-threads: 2
+threads: ${EQ_THREADS:-2}
 budget_wall_s: 3600
 report_json: report.json
 log_file: eqcheck.log

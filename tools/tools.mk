@@ -16,7 +16,7 @@ PNR_FLOW_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/conf
 	OPENROAD_EXE=$(shell command -v laypnr)
 
 # equivalence of the unit's routed netlist with its RTL, by eqcheck
-PNR_EQ_CMD = sh tools/eqcheck_unit.sh $* $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
+PNR_EQ_CMD = EQ_THREADS=$(PNR_CORES) sh tools/eqcheck_unit.sh $* $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
 	$(BUILD)/synth/$*/stages $(EQ_DIR)/$* $(RTL_F) $(SLOW_LIBS) $(MACRO_LIBS)
 
 # gate-level simulation of the whole netlist in Poppy, cell delays off
