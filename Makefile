@@ -120,23 +120,33 @@ GLS_RESET_TB := dv/gls/ol_gls_reset_tb.sv
 
 .PHONY: pnr pnr-gls $(addprefix pnr-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS)) pnr-gls
+# every unit is laid out even when an earlier one fails, and the target
+# fails if any of them did
+pnr:
+	status=0; $(MAKE) -k $(addprefix pnr-,$(PNR_UNITS)) pnr-gls || status=$$?; \
+	for unit in $(PNR_UNITS); do \
+		if [ -f $(PNR_DIR)/$$unit/passed ]; then result=passed; else result=FAILED; fi; \
+		echo "$$unit: $$result, $$(cat $(PNR_DIR)/$$unit/summary.txt 2>/dev/null || echo no figures)"; \
+	done; \
+	if [ -f $(GLS_DIR)/passed ]; then echo "gate-level: passed"; else echo "gate-level: FAILED"; fi; \
+	exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(MAKE) synth TOP=$* SYNTH_STAGES=$(BUILD)/synth/$*/stages
 	rm -rf $(PNR_DIR)/$* $(EQ_DIR)/$*
+	$(MAKE) synth TOP=$* SYNTH_STAGES=$(BUILD)/synth/$*/stages
 	mkdir -p $(PNR_DIR)/$*
 	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt $(PNR_FLOW_CMD) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 		{ tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 	$(PYTHON) syn/pnr_check.py $(PNR_DIR)/$*/reports/asap7/$*/base $(PNR_DIR)/$*/logs/asap7/$*/base \
 		--time $(PNR_DIR)/$*/time.txt --summary $(PNR_DIR)/$*/summary.txt
 	$(PNR_EQ_CMD)
+	touch $(PNR_DIR)/$*/passed
 
 # the bound checkers look inside the RTL's modules, so the netlist runs without
 # them, and OL_GATE_LEVEL leaves out the testbench's deposits into the RTL
 pnr-gls:
-	$(MAKE) synth
 	rm -rf $(GLS_DIR)
+	$(MAKE) synth
 	mkdir -p $(GLS_DIR)
 	printf '%s\n' +incdir+$(CURDIR)/rtl/include $(abspath $(GLS_NETLIST) $(MACRO_MODELS)) \
 		$(GLS_CELL_MODELS) > $(GLS_DIR)/netlist.f
@@ -145,6 +155,7 @@ pnr-gls:
 		--tb $(GLS_DIR)/tb.f --out $(GLS_DIR)/test -j 1 --only smoke --no-units
 	$(GLS_RESET_CMD) > $(GLS_DIR)/reset.log 2>&1 || { tail -n 20 $(GLS_DIR)/reset.log; exit 1; }
 	grep -q "^TEST PASSED gls_reset$$" $(GLS_DIR)/reset.log
+	touch $(GLS_DIR)/passed
 
 # protocol models, run outside CI
 MODELS := $(wildcard models/*.m)
