@@ -104,9 +104,13 @@ Flow settings
      - a unit without macros is not affected
    * - ``MACRO_PLACE_HALO``
      - ``5 5``
-     - 5 um on the pin side of each macro, in place of the platform's 10 um;
-       with 2 um the router left shorts on M4 at the pins of two abutting
-       register file macros in ``ol_frer``
+     - 5 um around each macro, in place of the platform's 10 um, for the
+       wires into the macro pins, which all lie on one edge
+   * - ``POST_PDN_TCL``
+     - ``syn/macro_pins.tcl``
+     - puts a routing blockage of each macro signal pin's size on the layer
+       above the pin, so the router reaches the pin along the pin layer
+       (see below)
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the ASAP7 macros have no GDS
@@ -133,16 +137,32 @@ The report check reads ``6_signoff.rpt``, the router's DRC report
 (``5_route_drc.rpt``) and the router's log, whose last violation count must
 agree with the report.
 
+The ASAP7 macros have 24 nm square signal pins on M4 at one edge, and M4
+power rails 24 nm inside that edge. A via dropped onto such a pin from M5
+has an M4 enclosure that reaches within spacing of those rails, so without
+the blockages the router left several hundred violations along the pin
+edge of a macro, unless a power stripe on M5 happened to cover that edge.
+With the blockages every pin is reached along M4 from outside the macro.
+
+``make pnr`` runs the units one after another, each on every core
+(``PNR_CORES``, the core count by default), and goes on after a unit that
+fails. It prints each unit's result and figures and fails if any unit or
+the gate-level run failed. A unit leaves ``build/pnr/UNIT/passed`` when it
+passes every check.
+
 Results
 -------
 
-The figures below were measured by ``make pnr-UNIT`` on the present RTL,
-with the flow on 2 cores (``PNR_CORES``), 3 for ``ol_qm`` and ``ol_buf``,
-while the machine ran other work. Run times are wall-clock times of the
-whole flow to GDS, or to the step where it stopped, under that load, and
-memory is the peak of the largest single process. Slacks are in ps after extraction, as worst slack and total
-negative slack (TNS). ``ol_rx`` was laid out on RTL that has not changed
-since. ``ol_cls`` has not been laid out.
+The figures below were measured by ``make pnr-UNIT`` with the settings
+above, each unit once, while the machine ran other work. ``ol_frer`` and
+``ol_cls`` ran on 2 cores, ``ol_qm`` and ``ol_buf`` on 3. ``ol_csr``,
+``ol_tx`` and ``ol_rx`` were laid out at earlier revisions, on RTL that has
+not changed since, and were not run again with the macro pin blockages,
+which change nothing in a unit without macros. ``make pnr`` as a whole,
+with every unit on every core, was not run on this revision. Run times are
+wall-clock times of the whole flow to GDS under that load, and memory is
+the peak of the largest single process. Slacks are in ps after
+extraction, as worst slack and total negative slack (TNS).
 
 .. list-table::
    :header-rows: 1
@@ -185,46 +205,60 @@ since. ``ol_cls`` has not been laid out.
      - 3.5 min, 0.47 GB
    * - ``ol_frer``
      - 44,403 (4 fakeregfile_128x64, 1 fakeram7_256x256)
-     - +185.3 / +474.3
-     - +48.7 / +30.0
+     - +186.3 / +474.0
+     - +49.4 / +26.4
      - 0
-     - 944
-     - 51,635 of 51,635
-     - equal, run by hand after the report check stopped the target
-     - 6.2 min, 1.0 GB
+     - 0
+     - 51,634 of 51,634
+     - equal
+     - 3.7 min, 0.89 GB
+   * - ``ol_cls``
+     - 127,976 (no macro)
+     - +86.8 / +452.1
+     - +48.7 / +8.5
+     - 0
+     - 0
+     - 153,196 of 153,196
+     - equal
+     - 7.6 min, 2.2 GB
    * - ``ol_qm``
-     - 614,706 (18 fakeram7_2048x39)
-     - -22.9 / +423.5
-     - +59.9 / +5.9
-     - -499.3 at WC, 48 endpoints
+     - 611,930 (18 fakeram7_2048x39)
+     - -97.4 / +375.9
+     - +54.9 / +0.3
+     - -3,171.1 at WC, 176 endpoints
      - 0
-     - 762,945 of 762,945
-     - equal, run by hand after the report check stopped the target (55
-       min)
-     - 43.7 min, 8.2 GB
+     - 855,733 of 855,733
+     - not run, the report check stopped the target
+     - 32.0 min, 8.7 GB
    * - ``ol_buf``
      - 332,507 (32 fakeram7_256x256, 4 fakeram7_2048x39, 2 fakeregfile_128x64)
-     - not reported: the final report stopped at extraction, which refuses
-       a layout with shorts; +8.9 at WC after global route
-     - not reported
-     - not reported
-     - 474, 4 of them shorts
-     - the router left the 474 violations open
-     - equal, run by hand after the flow stopped
-     - 41.8 min, 6.2 GB
+     - -37.2 / +395.0
+     - +38.7 / +8.0
+     - -638.4 at WC, 62 endpoints
+     - 0
+     - 494,266 of 494,266
+     - not run, the report check stopped the target
+     - 31.4 min, 6.3 GB
 
-``ol_frer`` and ``ol_buf`` fail on router DRC at the pin edge of a
-register file macro (fakeregfile_128x64). Every violation of each lies on
-one vertical line at that edge, on M4 with a few on M5 and M6, between
-signal wires at the macro's pins and the power grid or each other. The
-router stopped after seven rounds in which the count no longer fell. In
-``ol_frer`` this is the third layout with the fault (678 violations with a
-2 um halo, 314 and now 944 with 5 um), and it moved between the macros of
-the unit from run to run. ``ol_buf`` showed no violation in its earlier
-layout of other RTL and the same settings. The ``ol_qm`` misses are the
-preemptable selector's request registers, on paths from the
-``cfg_pre_mask`` input, which hold repair at the input (minimum delay
-0 ps) lengthens by about 400 ps of buffers, as in the earlier layout.
+``ol_qm`` and ``ol_buf`` route with no DRC violation but miss setup at WC.
+Every failing path starts at an input port of the unit. In ``ol_qm`` these
+are ``m_desc_ready``, ``mm_active``, ``cfg_desc_reserve`` and ``rst``,
+into the selectors' request registers, the least-recently-served lists,
+the descriptor counts and the charge registers. In ``ol_buf`` they are
+``s_desc_valid``, ``s_desc_pch``, ``s_desc``, ``s_dw`` and ``rst``, into
+the read engines' progress and FIFO registers and the contexts' data
+registers. Such a path carries the 563 ps input delay and the hold buffers
+that the 0 ps minimum input delay needs against the unit's clock tree
+latency. A second layout of both units, with settings meant to let the
+timing repair spend more area, gave the same figures to the last digit:
+its log shows that the repair ran at its default price, so the settings
+did not take effect, and they were not kept. Registering these inputs
+where they enter would move the descriptor handshake between queue
+management and the read engines by a cycle, against a cut-through latency
+that is at its 64-cycle limit at 2.5 Gb/s, and was not done. The earlier
+misses from ``cfg_pre_mask`` in ``ol_qm`` and from the host command
+address in ``ol_cls`` are gone, since both are now registered where they
+enter.
 
 The minimum port delay of 0 ps costs hold buffers at the inputs: in
 ``ol_csr`` repair before routing inserted 9,930 of them (11.7% more cell
@@ -236,7 +270,7 @@ is known.
 Gate-level simulation
 ---------------------
 
-The synthesized netlist of the whole switch (1,439,098 cells) runs in the
+The synthesized netlist of the whole switch (1,440,504 cells) runs in the
 simulator with the PDK's cell models and specify blocks off, so cell delays
 are zero (``make pnr-gls``). It runs without the bound checkers, which look
 inside the RTL's modules, and with ``OL_GATE_LEVEL`` defined, which leaves
@@ -251,7 +285,7 @@ cannot run there). Both runs start with every register unknown.
      - run time, peak memory
    * - ``smoke``, seed 1, with the capture checks of the regression
      - passed
-     - 92 s of simulation
+     - 143 s of simulation, beside other work
    * - reset bench: ``rst`` held for four cycles, then 5,000 cycles with
        idle inputs
      - passed: every ``valid``, ``ready`` and ``irq`` output low from the
@@ -266,13 +300,12 @@ them instead.
 Open items
 ----------
 
-- ``ol_qm`` misses setup at WC by 22.9 ps, and ``ol_frer`` and ``ol_buf``
-  leave router DRC violations, as described under Results. The report
-  check, or for ``ol_buf`` the flow's final report, stops ``make
-  pnr-UNIT`` before the equivalence check, so the routed netlists of
-  ``ol_frer``, ``ol_buf`` and ``ol_qm`` were proved equal by the same check
-  run by hand.
-- ``ol_cls`` (127,907 cells) has not been laid out.
+- ``ol_qm`` misses setup at WC by 97.4 ps and ``ol_buf`` by 37.2 ps, as
+  described under Results, so ``make pnr`` fails. The report check stops
+  their targets before the equivalence check, so their routed netlists
+  were not proved equal on this revision.
+- ``make pnr`` as a whole was not run on this revision. Its build folder
+  needs about 40 GB of free disk, most of it for ``ol_qm`` and ``ol_buf``.
 - The units were laid out on their own, with port delays in place of their
   neighbours. The top-level connection of the units, a top-level clock tree
   and timing across unit borders are not built.

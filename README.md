@@ -112,9 +112,16 @@ Outside CI: `make coverage` builds the testbench with line, branch and
 cover point coverage in Verilator, runs every test and reports against the
 90% target; `make targets` runs the 10,000-frame shaping runs and the full
 size sweep; `make synth` synthesizes the whole design at the slow corner;
-`make pnr` lays out each unit, checks its reports, proves each routed
-netlist equal to its RTL and runs the whole synthesized netlist in the
-simulator (`doc/layout.rst`); `make model` runs the two protocol models.
+`make pnr` lays out the design unit by unit, since the whole switch is
+far past 40,000 cells: each of the seven units is synthesized and laid out
+as its own top from one config and one SDC, `ol_rx` and `ol_tx` once for
+their eight instances. It checks each unit's reports, proves each routed
+netlist equal to its RTL, runs the whole synthesized netlist in the
+simulator, goes on after a failing unit, prints every result and fails if
+any step failed (`doc/layout.rst`). It needs the layout flow in
+`FLOW_HOME`, tshark for the capture checks of the gate-level run, and
+about 40 GB of free disk for its build folder.
+`make model` runs the two protocol models.
 `make regs` regenerates the C register header and the testbench's register
 table from `sw/registers.tsv`. The tools behind each target are listed in
 `tools/README.rst`.
@@ -131,7 +138,7 @@ otherwise.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| regression in the simulator | 147 runs (unit benches and top-level tests): 146 passed, 0 failed, 1 listed known failure (`ct_latency_rtag.55`) | every test passes | `make test` |
+| regression in the simulator | 149 runs (unit benches and top-level tests): 148 passed, 0 failed, 1 listed known failure (`ct_latency_rtag.55`) | every test passes | `make test` |
 | Verilator subset | not run on this revision (its top-level build took 26 CPU-minutes to translate, then about 640 C++ files to compile); 19 of 19 at an earlier release | every test passes | `make test-vl` |
 | cut-through latency, every equal-rate port pair at every wheel phase (`ct_latency`) | 1 Gb/s 50, 2.5 Gb/s 64, 5 Gb/s 57, 10 Gb/s 54 cycles worst | at most 64 cycles | `make test` |
 | cut-through latency at the transmit strobe and wheel phase corners (`ct_latency_corner`) | 1 Gb/s 59, 2.5 Gb/s 64 cycles worst | at most 64 cycles | `make test` |
@@ -145,12 +152,12 @@ otherwise.
 | back-to-back 64-byte frames, egress rate against ingress line rate (`b2b64`) | 99.99% over the 2,000 frames of the test; 100.00% over 20,000 (`+b2b_frames=20000`) at an earlier release; the egress start lags its ingress start by 68 to 79 cycles throughout (first 69, last 78), so the shortfall is the measurement window | 100% | `make test` |
 | formal proofs (`doc/formal.rst`) | 9 of 9 pass, all unbounded: arbiter and least-recently-served bounds, shaper credit limits, MAC merge split rule with 64 bytes left, and two covers | every proof passes | `make formal` |
 | planted faults (mutants) killed by their test or proved equivalent | 42 rows (deliberate test bugs, each applied to a copy of the RTL): 33 killed, 3 proved equivalent from reset, none waived, 6 survivors listed in `dv/mutants/known_survivors.txt` | every row, at most two waived | `make mutants` |
-| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_frer` -357.6 ps, `ol_rx` -236.0 ps, `ol_qm` -94.5 ps, `ol_csr` -37.4 ps, `ol_buf` -23.1 ps, `ol_tx` +10.1 ps, `ol_cls` +154.6 ps | 0 ps or more | `make synth` |
-| worst setup slack by the layout estimate, the same run | +3.5 ps; 1,439,098 cells, 271,849 registers | 0 ps or more | `make synth` |
-| unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_tx` and `ol_csr` pass every check (setup +82.0 and +217.3 ps at WC, no DRC violation, every net routed, equal to the RTL); `ol_qm` misses setup at WC by 22.9 ps on 48 endpoints, all nets routed, no DRC violation; `ol_frer` leaves 944 router DRC violations at one register file macro's pins; `ol_buf` leaves 474 (4 of them shorts) at one register file macro's pins, so its final timing was not reported (+8.9 ps at WC after global route); the routed netlists of these three were proved equal to the RTL by the check run by hand; `ol_rx` passed on RTL unchanged since | no negative slack, no violation, every net routed, equal | `make pnr` |
+| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_rx` -152.5 ps, `ol_qm` -54.6 ps, `ol_frer` -44.6 ps, `ol_csr` +13.4 ps, `ol_buf` +23.0 ps, `ol_tx` +24.4 ps, `ol_cls` +196.0 ps | 0 ps or more | `make synth` |
+| worst setup slack by the layout estimate, the same run | +43.6 ps; 1,440,504 cells, 271,964 registers | 0 ps or more | `make synth` |
+| unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_frer`, `ol_cls`, `ol_csr`, `ol_tx` and `ol_rx` pass every check (setup at WC +186.3, +86.8, +217.3, +82.0 and +338.9 ps, no DRC violation, every net routed, equal to the RTL; the last three on RTL unchanged since earlier layouts); `ol_qm` misses setup at WC by 97.4 ps on 176 endpoints and `ol_buf` by 37.2 ps on 62, both with every net routed and no DRC violation, their equivalence not run; `make pnr` as a whole not run on this revision | no negative slack, no violation, every net routed, equal | `make pnr` |
 | gate-level simulation of the whole synthesized netlist | `smoke` passes with its capture checks, and from unknown state every valid, ready and interrupt output is known and low from the third clock of reset | passes | `make pnr-gls` |
 | line and branch coverage of `rtl/` | not measured on this revision; last measured 82.1% of lines and 88.1% of branches, before MAC merge, recovery and shaping | 90% | `make coverage` |
-| CI time (`.ci/run` on a clean clone, 8 cores) | 26 minutes on a clean clone of this revision's RTL and tests while one equivalence check ran beside it (the steps 1,541 s: test on five cores, lint, elab, formal and mutants beside it on three), every step passing; an earlier run of the same RTL and tests took 34 minutes while two unit layouts and whole-design synthesis ran beside it | about half an hour | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, 8 cores) | 51 minutes (3,065 s) on a clean clone of this revision's RTL and tests, every step passing, while two unit layouts, whole-design synthesis and the gate-level runs ran beside it; 26 minutes at an earlier revision with one equivalence check beside it | about half an hour | `.ci/run` |
 
 ## Known issues
 
@@ -158,29 +165,27 @@ Each line is a failing test, a missed target, a weakness found by reasoning
 or a feature not built yet.
 
 - The clock is not met in whole-design synthesis (`make synth`, slow
-  corner, ideal clocks). Worst paths: `ol_frer` -357.6 ps (the decide
-  stage's sequence register into the state RAM's write data), `ol_rx`
-  -236.0 ps (the reassembly's rest flags into the hold-back FIFO), `ol_qm`
-  -94.5 ps (the request register into a port's descriptor free count),
-  `ol_csr` -37.4 ps (a byte counter's add), `ol_buf` -23.1 ps (a context's
-  candidate flag into another context's progress register). The layout
-  estimate meets the clock with +3.5 ps, and figures of units whose RTL did
-  not change have moved by up to 250 ps between runs. This is the seventh
-  whole-design attempt.
-- Unit layouts (`make pnr`): `ol_qm` misses setup at WC by 22.9 ps on 48
-  endpoints, the preemptable selector's request registers fed from the
-  `cfg_pre_mask` input, a path that the hold padding of the 0 ps minimum
-  input delay lengthens by about 400 ps of buffers. `ol_frer` leaves 944
-  router DRC violations and `ol_buf` 474, 4 of them shorts, each on one
-  line at the pin edge of a register file macro (fakeregfile_128x64),
-  between signal wires at its pins and the power grid; this is the third
-  `ol_frer` layout with the fault (678 and 314 before), and `ol_buf`'s
-  extraction refused the shorts, so its final timing was not reported.
-  The report check, or for `ol_buf` the flow's final report, stops the
-  target before the equivalence check; run by hand, it proved the routed
-  netlists of `ol_frer`, `ol_buf` and `ol_qm` equal to the RTL. `ol_cls`
-  was not laid out, and `ol_rx` passed on RTL unchanged since. Unit ports are timed with 30% of the period for the logic outside
-  and a 0 ps minimum delay. No release is tagged.
+  corner, ideal clocks). Worst paths: `ol_rx` -152.5 ps (the reassembly's
+  rest flags into the hold-back FIFO), `ol_qm` -54.6 ps (a context's list
+  read register into a port's descriptor free count), `ol_frer` -44.6 ps
+  (the state RAM's row register into the decide stage). These figures come
+  from the ideal-clock report, whose high-fanout nets are not yet buffered,
+  while the layout estimate of the same run meets the clock with +43.6 ps;
+  figures of units whose RTL did not change have moved by over 300 ps
+  between runs.
+- Unit layouts (`make pnr`, which therefore fails): `ol_qm` misses setup
+  at WC by 97.4 ps on 176 endpoints and `ol_buf` by 37.2 ps on 62, the
+  same in a second layout of each whose extra repair settings did not take
+  effect. Every failing path starts at an input
+  port (`m_desc_ready`, `mm_active`, `cfg_desc_reserve` and `rst` in
+  `ol_qm`; the descriptor and data inputs and `rst` in `ol_buf`) and
+  carries the 563 ps input delay and the hold buffers that the 0 ps
+  minimum input delay needs. Registering those inputs would move the
+  descriptor handshake by a cycle against a cut-through latency already at
+  its limit, and was not done. Their routed netlists were not proved
+  equal on this revision, and `make pnr` was not run end to end on it.
+  Unit ports are timed with 30% of the period for the logic outside and a
+  0 ps minimum delay. No release is tagged.
 - Cut-through latency on an R-TAG removal port misses 64 cycles at 2.5 and
   1 Gb/s (`ct_latency_rtag.55`, after two attempts): such a copy needs each
   word one word time later. Giving it the early start promise without an
