@@ -249,10 +249,11 @@ the descriptor counts and the charge registers. In ``ol_buf`` they are
 the read engines' progress and FIFO registers and the contexts' data
 registers. Such a path carries the 563 ps input delay and the hold buffers
 that the 0 ps minimum input delay needs against the unit's clock tree
-latency. A second layout of both units, with settings meant to let the
+latency. A second layout of ``ol_qm``, with settings meant to let the
 timing repair spend more area, gave the same figures to the last digit:
 its log shows that the repair ran at its default price, so the settings
-did not take effect, and they were not kept. Registering these inputs
+did not take effect, and they were not kept. The second layout of
+``ol_buf`` stopped before its final report when the disk filled. Registering these inputs
 where they enter would move the descriptor handshake between queue
 management and the read engines by a cycle, against a cut-through latency
 that is at its 64-cycle limit at 2.5 Gb/s, and was not done. The earlier

@@ -174,9 +174,9 @@ or a feature not built yet.
   figures of units whose RTL did not change have moved by over 300 ps
   between runs.
 - Unit layouts (`make pnr`, which therefore fails): `ol_qm` misses setup
-  at WC by 97.4 ps on 176 endpoints and `ol_buf` by 37.2 ps on 62, the
-  same in a second layout of each whose extra repair settings did not take
-  effect. Every failing path starts at an input
+  at WC by 97.4 ps on 176 endpoints and `ol_buf` by 37.2 ps on 62. A
+  second layout of `ol_qm`, with repair settings that did not take effect,
+  gave the same figures. Every failing path starts at an input
   port (`m_desc_ready`, `mm_active`, `cfg_desc_reserve` and `rst` in
   `ol_qm`; the descriptor and data inputs and `rst` in `ol_buf`) and
   carries the 563 ps input delay and the hold buffers that the 0 ps
