@@ -825,9 +825,7 @@ A line port has two channels toward its read engines, express (0) and
 preemptable (1). The channel of a copy is decided when it is taken from its
 queue, not when it is enqueued. A queue belongs to the preemptable channel
 while the port's ``mm_active`` is set and the bit of the queue's class is set
-in ``MM_PRE_MASK`` (``cfg_pre_mask``, registered where it enters queue
-management, so a write takes effect there one cycle later), and to the
-express channel otherwise.
+in ``MM_PRE_MASK`` (``cfg_pre_mask``), and to the express channel otherwise.
 The class of a stream queue is that of its last enqueued copy. The host port
 has the express channel only.
 

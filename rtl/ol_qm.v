@@ -145,19 +145,6 @@ module ol_qm (
     end
   end
 
-  // preemptable class mask, registered where it enters: a register of the
-  // control block that the selectors and the cut-through map read a cycle
-  // later, both from this one copy
-  reg [`OL_LINE_PORTS*`OL_CLASSES-1:0] pre_mask_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pre_mask_reg <= {(`OL_LINE_PORTS * `OL_CLASSES) {1'b0}};
-    end else begin
-      pre_mask_reg <= cfg_pre_mask;
-    end
-  end
-
   // head and end record stages, equal in latency so that the records of one
   // commit are seen together and a head never passes an earlier end
   reg head_valid_reg;
@@ -384,7 +371,7 @@ module ol_qm (
   generate
     for (e = 0; e < PORTS; e = e + 1) begin : g_pre
       if (e < `OL_LINE_PORTS) begin : g_line
-        assign q_pre[e] = mm_active[e] && pre_mask_reg[`OL_CLASSES*e+q_class];
+        assign q_pre[e] = mm_active[e] && cfg_pre_mask[`OL_CLASSES*e+q_class];
       end else begin : g_host
         assign q_pre[e] = 1'b0;
       end
@@ -806,7 +793,7 @@ module ol_qm (
         end
 
         assign port_mm_active = link_age_reg[0] ? mm_active[e] : mm_kept_reg;
-        assign port_pre_mask  = pre_mask_reg[`OL_CLASSES*e+:`OL_CLASSES];
+        assign port_pre_mask  = cfg_pre_mask[`OL_CLASSES*e+:`OL_CLASSES];
         assign port_link      = link_age_reg[1];
       end else begin : g_no_mm
         assign port_mm_active = 1'b0;
