@@ -1,7 +1,7 @@
 Olite-TSN layout
 ================
 
-The switch is laid out unit by unit. The whole design is about 1.36 million
+The switch is laid out unit by unit. The whole design is about 1.44 million
 cells, far more than one layout run can take in reasonable time, so each of
 the seven units (``ol_rx``, ``ol_tx``, ``ol_cls``, ``ol_frer``, ``ol_qm``,
 ``ol_buf`` and ``ol_csr``) is synthesized and laid out as its own top, with
@@ -154,12 +154,14 @@ Results
 -------
 
 The figures below were measured by ``make pnr-UNIT`` with the settings
-above, each unit once, while the machine ran other work. ``ol_frer`` and
-``ol_cls`` ran on 2 cores, ``ol_qm`` and ``ol_buf`` on 3. ``ol_csr``,
-``ol_tx`` and ``ol_rx`` were laid out at earlier revisions, on RTL that has
-not changed since, and were not run again with the macro pin blockages,
-which change nothing in a unit without macros. ``make pnr`` as a whole,
-with every unit on every core, was not run on this revision. Run times are
+above, each unit once, while the machine ran other work. ``ol_qm`` was laid
+out on this revision on 8 cores, beside whole-design synthesis and the
+gate-level runs. ``ol_frer`` and ``ol_cls`` (on 2 cores) and ``ol_buf`` (on
+3) were laid out at the previous revision, ``ol_csr``, ``ol_tx`` and
+``ol_rx`` at earlier ones, all on RTL that has not changed since. The last
+three were not run again with the macro pin blockages, which change nothing
+in a unit without macros. ``make pnr`` as a whole, with every unit on every
+core, was not run on this revision. Run times are
 wall-clock times of the whole flow to GDS under that load, and memory is
 the peak of the largest single process. Slacks are in ps after
 extraction, as worst slack and total negative slack (TNS).
@@ -222,14 +224,14 @@ extraction, as worst slack and total negative slack (TNS).
      - equal
      - 7.6 min, 2.2 GB
    * - ``ol_qm``
-     - 611,930 (18 fakeram7_2048x39)
-     - -97.4 / +375.9
-     - +54.9 / +0.3
-     - -3,171.1 at WC, 176 endpoints
+     - 614,706 (18 fakeram7_2048x39)
+     - +10.9 / +434.3
+     - +60.2 / +7.7
      - 0
-     - 855,733 of 855,733
-     - not run, the report check stopped the target
-     - 32.0 min, 8.7 GB
+     - 0
+     - 760,087 of 760,087
+     - equal
+     - 20.7 min, 8.3 GB
    * - ``ol_buf``
      - 332,507 (32 fakeram7_256x256, 4 fakeram7_2048x39, 2 fakeregfile_128x64)
      - -37.2 / +395.0
@@ -240,26 +242,17 @@ extraction, as worst slack and total negative slack (TNS).
      - not run, the report check stopped the target
      - 31.4 min, 6.3 GB
 
-``ol_qm`` and ``ol_buf`` route with no DRC violation but miss setup at WC.
-Every failing path starts at an input port of the unit. In ``ol_qm`` these
-are ``m_desc_ready``, ``mm_active``, ``cfg_desc_reserve`` and ``rst``,
-into the selectors' request registers, the least-recently-served lists,
-the descriptor counts and the charge registers. In ``ol_buf`` they are
-``s_desc_valid``, ``s_desc_pch``, ``s_desc``, ``s_dw`` and ``rst``, into
-the read engines' progress and FIFO registers and the contexts' data
-registers. Such a path carries the 563 ps input delay and the hold buffers
-that the 0 ps minimum input delay needs against the unit's clock tree
-latency. A second layout of ``ol_qm``, with settings meant to let the
-timing repair spend more area, gave the same figures to the last digit:
-its log shows that the repair ran at its default price, so the settings
-did not take effect, and they were not kept. The second layout of
-``ol_buf`` stopped before its final report when the disk filled. Registering these inputs
-where they enter would move the descriptor handshake between queue
-management and the read engines by a cycle, against a cut-through latency
-that is at its 64-cycle limit at 2.5 Gb/s, and was not done. The earlier
-misses from ``cfg_pre_mask`` in ``ol_qm`` and from the host command
-address in ``ol_cls`` are gone, since both are now registered where they
-enter.
+``ol_buf`` routes with no DRC violation but misses setup at WC. Every
+failing path starts at an input port of the unit (``s_desc_valid``,
+``s_desc_pch``, ``s_desc``, ``s_dw`` and ``rst``) and ends in the read
+engines' progress and FIFO registers or the contexts' data registers. Such
+a path carries the 563 ps input delay and the hold buffers that the 0 ps
+minimum input delay needs against the unit's clock tree latency.
+Registering these inputs where they enter would move the descriptor
+handshake between queue management and the read engines by a cycle,
+against a cut-through latency that is at its 64-cycle limit at 2.5 Gb/s,
+and was not done. A second layout of ``ol_buf`` stopped before its final
+report when the disk filled.
 
 The minimum port delay of 0 ps costs hold buffers at the inputs: in
 ``ol_csr`` repair before routing inserted 9,930 of them (11.7% more cell
@@ -271,7 +264,7 @@ is known.
 Gate-level simulation
 ---------------------
 
-The synthesized netlist of the whole switch (1,440,504 cells) runs in the
+The synthesized netlist of the whole switch (1,440,612 cells) runs in the
 simulator with the PDK's cell models and specify blocks off, so cell delays
 are zero (``make pnr-gls``). It runs without the bound checkers, which look
 inside the RTL's modules, and with ``OL_GATE_LEVEL`` defined, which leaves
@@ -286,7 +279,7 @@ cannot run there). Both runs start with every register unknown.
      - run time, peak memory
    * - ``smoke``, seed 1, with the capture checks of the regression
      - passed
-     - 143 s of simulation, beside other work
+     - 97 s of simulation, beside a unit layout
    * - reset bench: ``rst`` held for four cycles, then 5,000 cycles with
        idle inputs
      - passed: every ``valid``, ``ready`` and ``irq`` output low from the
@@ -301,10 +294,10 @@ them instead.
 Open items
 ----------
 
-- ``ol_qm`` misses setup at WC by 97.4 ps and ``ol_buf`` by 37.2 ps, as
-  described under Results, so ``make pnr`` fails. The report check stops
-  their targets before the equivalence check, so their routed netlists
-  were not proved equal on this revision.
+- ``ol_buf`` misses setup at WC by 37.2 ps, as described under Results,
+  so ``make pnr`` fails. The report check stops its target before the
+  equivalence check, so its routed netlist was not proved equal at that
+  revision.
 - ``make pnr`` as a whole was not run on this revision. Its build folder
   needs about 40 GB of free disk, most of it for ``ol_qm`` and ``ol_buf``.
 - The units were laid out on their own, with port delays in place of their

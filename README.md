@@ -152,9 +152,9 @@ otherwise.
 | back-to-back 64-byte frames, egress rate against ingress line rate (`b2b64`) | 99.99% over the 2,000 frames of the test; 100.00% over 20,000 (`+b2b_frames=20000`) at an earlier release; the egress start lags its ingress start by 68 to 79 cycles throughout (first 69, last 78), so the shortfall is the measurement window | 100% | `make test` |
 | formal proofs (`doc/formal.rst`) | 9 of 9 pass, all unbounded: arbiter and least-recently-served bounds, shaper credit limits, MAC merge split rule with 64 bytes left, and two covers | every proof passes | `make formal` |
 | planted faults (mutants) killed by their test or proved equivalent | 42 rows (deliberate test bugs, each applied to a copy of the RTL): 33 killed, 3 proved equivalent from reset, none waived, 6 survivors listed in `dv/mutants/known_survivors.txt` | every row, at most two waived | `make mutants` |
-| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_rx` -152.5 ps, `ol_qm` -54.6 ps, `ol_frer` -44.6 ps, `ol_csr` +13.4 ps, `ol_buf` +23.0 ps, `ol_tx` +24.4 ps, `ol_cls` +196.0 ps | 0 ps or more | `make synth` |
-| worst setup slack by the layout estimate, the same run | +43.6 ps; 1,440,504 cells, 271,964 registers | 0 ps or more | `make synth` |
-| unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_frer`, `ol_cls`, `ol_csr`, `ol_tx` and `ol_rx` pass every check (setup at WC +186.3, +86.8, +217.3, +82.0 and +338.9 ps, no DRC violation, every net routed, equal to the RTL; the last three on RTL unchanged since earlier layouts); `ol_qm` misses setup at WC by 97.4 ps on 176 endpoints and `ol_buf` by 37.2 ps on 62, both with every net routed and no DRC violation, their equivalence not run; `make pnr` as a whole not run on this revision | no negative slack, no violation, every net routed, equal | `make pnr` |
+| worst setup slack at the slow corner, 533 MHz, ideal clocks, per unit, whole-design synthesis | `ol_rx` -176.9 ps, `ol_buf` -162.4 ps, `ol_tx` -149.0 ps, `ol_csr` -3.7 ps, `ol_qm` +2.5 ps, `ol_frer` +3.5 ps, `ol_cls` +124.6 ps | 0 ps or more | `make synth` |
+| worst setup slack by the layout estimate, the same run | +15.0 ps; 1,440,612 cells, 271,900 registers | 0 ps or more | `make synth` |
+| unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_qm`, `ol_frer`, `ol_cls`, `ol_csr`, `ol_tx` and `ol_rx` pass every check (setup at WC +10.9, +186.3, +86.8, +217.3, +82.0 and +338.9 ps, no DRC violation, every net routed, equal to the RTL; all but `ol_qm` laid out at earlier revisions on RTL unchanged since); `ol_buf` misses setup at WC by 37.2 ps on 62 endpoints, with every net routed and no DRC violation, its equivalence not run; `make pnr` as a whole not run on this revision | no negative slack, no violation, every net routed, equal | `make pnr` |
 | gate-level simulation of the whole synthesized netlist | `smoke` passes with its capture checks, and from unknown state every valid, ready and interrupt output is known and low from the third clock of reset | passes | `make pnr-gls` |
 | line and branch coverage of `rtl/` | not measured on this revision; last measured 82.1% of lines and 88.1% of branches, before MAC merge, recovery and shaping | 90% | `make coverage` |
 | CI time (`.ci/run` on a clean clone, 8 cores) | 51 minutes (3,065 s) on a clean clone of this revision's RTL and tests, every step passing, while two unit layouts, whole-design synthesis and the gate-level runs ran beside it; 26 minutes at an earlier revision with one equivalence check beside it | about half an hour | `.ci/run` |
@@ -165,25 +165,23 @@ Each line is a failing test, a missed target, a weakness found by reasoning
 or a feature not built yet.
 
 - The clock is not met in whole-design synthesis (`make synth`, slow
-  corner, ideal clocks). Worst paths: `ol_rx` -152.5 ps (the reassembly's
-  rest flags into the hold-back FIFO), `ol_qm` -54.6 ps (a context's list
-  read register into a port's descriptor free count), `ol_frer` -44.6 ps
-  (the state RAM's row register into the decide stage). These figures come
-  from the ideal-clock report, whose high-fanout nets are not yet buffered,
-  while the layout estimate of the same run meets the clock with +43.6 ps;
-  figures of units whose RTL did not change have moved by over 300 ps
-  between runs.
-- Unit layouts (`make pnr`, which therefore fails): `ol_qm` misses setup
-  at WC by 97.4 ps on 176 endpoints and `ol_buf` by 37.2 ps on 62. A
-  second layout of `ol_qm`, with repair settings that did not take effect,
-  gave the same figures. Every failing path starts at an input
-  port (`m_desc_ready`, `mm_active`, `cfg_desc_reserve` and `rst` in
-  `ol_qm`; the descriptor and data inputs and `rst` in `ol_buf`) and
-  carries the 563 ps input delay and the hold buffers that the 0 ps
-  minimum input delay needs. Registering those inputs would move the
-  descriptor handshake by a cycle against a cut-through latency already at
-  its limit, and was not done. Their routed netlists were not proved
-  equal on this revision, and `make pnr` was not run end to end on it.
+  corner, ideal clocks). Worst paths: `ol_rx` -176.9 ps (the reassembly's
+  rest flags into the hold-back FIFO), `ol_buf` -162.4 ps (a context's
+  pending read register into the release walk count), `ol_tx` -149.0 ps
+  (the `m_tx_ready` input into the emitter's gap count). These figures
+  come from the ideal-clock report, whose high-fanout nets are not yet
+  buffered, while the layout estimate of the same run meets the clock with
+  +15.0 ps. Synthesis gives the same figures when it runs one revision
+  again, but a change in one unit can move the figures of units whose RTL
+  did not change by 100 ps or more.
+- Unit layouts (`make pnr`, which therefore fails): `ol_buf` misses setup
+  at WC by 37.2 ps on 62 endpoints. Every failing path starts at an input
+  port (the descriptor and data inputs and `rst`) and carries the 563 ps
+  input delay and the hold buffers that the 0 ps minimum input delay
+  needs. Registering those inputs would move the descriptor handshake by
+  a cycle against a cut-through latency already at its limit, and was not
+  done. Its routed netlist was not proved equal, and `make pnr` was not
+  run end to end on this revision.
   Unit ports are timed with 30% of the period for the logic outside and a
   0 ps minimum delay. No release is tagged.
 - Cut-through latency on an R-TAG removal port misses 64 cycles at 2.5 and
@@ -205,6 +203,12 @@ or a feature not built yet.
   express frame, whose cells take the port's next two write slots, followed
   by another preemptable frame (`tb_ol_buf` seed 5, not in the regression).
   Not reached by a top-level test.
+- No test checks the channel that a copy already waiting in its queue
+  takes after a write of `MM_PRE_MASK`, nor the first cycle in which queue
+  management works with the written mask. An assertion checks the control
+  block's mask output from the first cycle of `s_axil_bvalid`, and another
+  checks a queue port's channel map against the mask at that port, but
+  nothing ties the two together. Found by reading the tests.
 - A queue held back from the express channel while an earlier frame of it
   is outstanding on the preemptable channel lets lower express classes go
   first. Nothing holds back the other direction (a class that becomes
