@@ -154,14 +154,12 @@ Results
 -------
 
 The figures below were measured by ``make pnr-UNIT`` with the settings
-above, each unit once, while the machine ran other work. ``ol_qm`` was laid
-out on this revision on 8 cores, beside whole-design synthesis and the
-gate-level runs. ``ol_frer`` and ``ol_cls`` (on 2 cores) and ``ol_buf`` (on
-3) were laid out at the previous revision, ``ol_csr``, ``ol_tx`` and
-``ol_rx`` at earlier ones, all on RTL that has not changed since. The last
-three were not run again with the macro pin blockages, which change nothing
-in a unit without macros. ``make pnr`` as a whole, with every unit on every
-core, was not run on this revision. Run times are
+above, each unit once, on the RTL that the unit has in this revision, while
+the machine ran other work. ``ol_qm`` ran on 8 cores, ``ol_frer`` and
+``ol_cls`` on 2, and ``ol_buf`` on 3. ``ol_csr``, ``ol_tx`` and ``ol_rx``
+were laid out before the macro pin blockages were added, which change
+nothing in a unit without macros. ``make pnr`` as a whole, with every unit
+on every core, was not run on this revision. Run times are
 wall-clock times of the whole flow to GDS under that load, and memory is
 the peak of the largest single process. Slacks are in ps after
 extraction, as worst slack and total negative slack (TNS).
@@ -251,8 +249,7 @@ minimum input delay needs against the unit's clock tree latency.
 Registering these inputs where they enter would move the descriptor
 handshake between queue management and the read engines by a cycle,
 against a cut-through latency that is at its 64-cycle limit at 2.5 Gb/s,
-and was not done. A second layout of ``ol_buf`` stopped before its final
-report when the disk filled.
+and was not done.
 
 The minimum port delay of 0 ps costs hold buffers at the inputs: in
 ``ol_csr`` repair before routing inserted 9,930 of them (11.7% more cell
@@ -295,9 +292,8 @@ Open items
 ----------
 
 - ``ol_buf`` misses setup at WC by 37.2 ps, as described under Results,
-  so ``make pnr`` fails. The report check stops its target before the
-  equivalence check, so its routed netlist was not proved equal at that
-  revision.
+  so ``make pnr`` cannot pass. The report check stops its target before
+  the equivalence check, so its routed netlist has not been proved equal.
 - ``make pnr`` as a whole was not run on this revision. Its build folder
   needs about 40 GB of free disk, most of it for ``ol_qm`` and ``ol_buf``.
 - The units were laid out on their own, with port delays in place of their

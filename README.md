@@ -168,7 +168,8 @@ or a feature not built yet.
   corner, ideal clocks). Worst paths: `ol_rx` -176.9 ps (the reassembly's
   rest flags into the hold-back FIFO), `ol_buf` -162.4 ps (a context's
   pending read register into the release walk count), `ol_tx` -149.0 ps
-  (the `m_tx_ready` input into the emitter's gap count). These figures
+  (the `m_tx_ready` input into the emitter's gap count), `ol_csr` -3.7 ps
+  (a transmit byte increment into its byte counter). These figures
   come from the ideal-clock report, whose high-fanout nets are not yet
   buffered, while the layout estimate of the same run meets the clock with
   +15.0 ps. Synthesis gives the same figures when it runs one revision
@@ -204,11 +205,14 @@ or a feature not built yet.
   by another preemptable frame (`tb_ol_buf` seed 5, not in the regression).
   Not reached by a top-level test.
 - No test checks the channel that a copy already waiting in its queue
-  takes after a write of `MM_PRE_MASK`, nor the first cycle in which queue
-  management works with the written mask. An assertion checks the control
-  block's mask output from the first cycle of `s_axil_bvalid`, and another
-  checks a queue port's channel map against the mask at that port, but
-  nothing ties the two together. Found by reading the tests.
+  takes after a write of `MM_PRE_MASK` (`mm_mask_held_c2` and
+  `mm_mask_held_sq` write it while a copy waits, and check order but not
+  the channel), nor the first cycle in which the channel selectors work
+  with the written mask. Assertions tie the cut-through decision to the
+  control block's mask from the first cycle of `s_axil_bvalid`, and check
+  a queue port's channel map against the mask at that port, but none
+  checks that the port's mask is the control block's. Found by reading the
+  tests.
 - A queue held back from the express channel while an earlier frame of it
   is outstanding on the preemptable channel lets lower express classes go
   first. Nothing holds back the other direction (a class that becomes
