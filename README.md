@@ -157,7 +157,7 @@ otherwise.
 | unit layouts at 533 MHz, WC and BC (`doc/layout.rst`) | `ol_qm`, `ol_frer`, `ol_cls`, `ol_csr`, `ol_tx` and `ol_rx` pass every check (setup at WC +10.9, +186.3, +86.8, +217.3, +82.0 and +338.9 ps, no DRC violation, every net routed, equal to the RTL; all but `ol_qm` laid out at earlier revisions on RTL unchanged since); `ol_buf` misses setup at WC by 37.2 ps on 62 endpoints, with every net routed and no DRC violation, its equivalence not run; `make pnr` as a whole not run on this revision | no negative slack, no violation, every net routed, equal | `make pnr` |
 | gate-level simulation of the whole synthesized netlist | `smoke` passes with its capture checks, and from unknown state every valid, ready and interrupt output is known and low from the third clock of reset | passes | `make pnr-gls` |
 | line and branch coverage of `rtl/` | not measured on this revision; last measured 82.1% of lines and 88.1% of branches, before MAC merge, recovery and shaping | 90% | `make coverage` |
-| CI time (`.ci/run` on a clean clone, 8 cores) | 51 minutes (3,065 s) on a clean clone of this revision's RTL and tests, every step passing, while two unit layouts, whole-design synthesis and the gate-level runs ran beside it; 26 minutes at an earlier revision with one equivalence check beside it | about half an hour | `.ci/run` |
+| CI time (`.ci/run` on a clean clone, 8 cores) | 55 minutes (3,318 s) on a clean clone of this revision's RTL and tests, every step passing, with no layout beside it; 26 minutes at an earlier revision with one equivalence check beside it | about half an hour | `.ci/run` |
 
 ## Known issues
 
